@@ -1,0 +1,20 @@
+# Tool commands of the simulation, synthesis, layout and equivalence steps.
+
+SIM := poppy
+SYN := gatesyn
+PNR := laypnr
+EQV := eqcheck
+
+# SIMULATION
+# $(call sim_cmd,FILE_ARGS,TOP): compile and run in one step, four-state
+sim_cmd = $(SIM) sim --cache $(BUILD)/simcache $(1) --top $(2)
+sim_seed_arg = --seed $(1)
+sim_xstart_arg = --two-state=random:$(1) --two-state-module mb_top
+
+# STRUCTURAL CHECK
+# $(call elab_cmd,BUILD_NUMBER): no latch, loop, undriven or multiply driven net
+elab_cmd = $(SYN) lint --top mb_top --rules chip --no-latches -G BUILD=$(1) -f rtl/mb_large.f
+
+# SYNTHESIS
+# $(call synth_cmd,BUILD_NUMBER,OUT_DIR)
+synth_cmd = $(SYN) tools/synth.tcl $(1) $(2)
