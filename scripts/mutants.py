@@ -1,0 +1,216 @@
+#!/usr/bin/env python3
+"""Draws one-line RTL faults into the mutant table and runs them on copies."""
+import argparse
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+TABLE = "dv/mutants/table.csv"
+FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "operator", "test", "ci", "note"]
+
+# Fixed operator list, tried in this order on a drawn line.
+OPERATORS = [
+    ("eq-to-ne", r"(?<![=!<>])==(?!=)", "!="),
+    ("ne-to-eq", r"!=(?!=)", "=="),
+    ("and-to-or", r"&&", "||"),
+    ("or-to-and", r"\|\|", "&&"),
+    ("lt-to-ge", r"(?<![<\s])\s<\s(?![<=])", " >= "),
+    ("gt-to-le", r"(?<![->])\s>\s(?![>=])", " <= "),
+    ("one-to-zero", r"1'b1", "1'b0"),
+    ("zero-to-one", r"1'b0", "1'b1"),
+    ("drop-not", r"!(?=[A-Za-z_(])", ""),
+    ("drop-invert", r"~(?=[A-Za-z_(])", ""),
+    ("plus-to-minus", r"(?<=\w)\s\+\s(?=\w)", " - "),
+    ("minus-to-plus", r"(?<=\w)\s-\s(?=\w)", " + "),
+    ("bitand-to-or", r"(?<![&])\s&\s(?![&])", " | "),
+    ("xor-to-and", r"\s\^\s", " & "),
+]
+
+CONTROL_HINTS = re.compile(r"\b(if|case|else)\b|state|_st\b|_st_|busy|done|start|abort|valid|ready|req|ack|_en\b|_en_")
+
+
+def rows():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE, newline="") as handle:
+        return list(csv.DictReader(handle))
+
+
+def write_rows(table):
+    os.makedirs(os.path.dirname(TABLE), exist_ok=True)
+    with open(TABLE, "w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(table)
+
+
+def unit_files(unit):
+    names = sorted(os.listdir("rtl/units"))
+    return [os.path.join("rtl/units", n) for n in names
+            if re.fullmatch(r"mb_%s(_\w+)?\.v" % unit, n)]
+
+
+def candidates(unit):
+    found = []
+    for path in unit_files(unit):
+        in_reset = False
+        with open(path) as handle:
+            for number, text in enumerate(handle, 1):
+                code = text.split("//")[0]
+                stripped = code.strip()
+                # Reset branches only load constants: skip them and their condition.
+                if re.search(r"if\s*\(\s*!\s*rst\w*\s*\)", code):
+                    in_reset = True
+                    continue
+                if in_reset:
+                    if re.search(r"\bend\s+else\b", code):
+                        in_reset = False
+                    continue
+                if not stripped or stripped.startswith(("input", "output", "localparam", "parameter",
+                                                        "wire", "reg", "`", "module", "integer")):
+                    continue
+                for name, pattern, repl in OPERATORS:
+                    if re.search(pattern, code):
+                        kind = "control" if CONTROL_HINTS.search(code) else "data"
+                        found.append((path, number, kind))
+                        break
+    return found
+
+
+def mutate(text):
+    code, sep, comment = text.partition("//")
+    for name, pattern, repl in OPERATORS:
+        if re.search(pattern, code):
+            return name, re.sub(pattern, repl, code, count=1) + sep + comment
+    return None, None
+
+
+def shuf(items, count, seed):
+    data = "\n".join("%s:%d:%s" % item for item in items) + "\n"
+    source = subprocess.run(["sh", "-c", "yes %s | head -c 65536" % seed],
+                            capture_output=True, check=True).stdout
+    with open("/tmp/mutant_seed.bin", "wb") as handle:
+        handle.write(source)
+    out = subprocess.run(["shuf", "-n", str(count), "--random-source=/tmp/mutant_seed.bin"],
+                         input=data.encode(), capture_output=True, check=True).stdout.decode()
+    picked = []
+    for line in out.split():
+        path, number, kind = line.rsplit(":", 2)
+        picked.append((path, int(number), kind))
+    return picked
+
+
+def draw(args):
+    table = rows()
+    taken = {(r["file"], r["line"]) for r in table}
+    next_id = 1 + max([int(r["id"][1:]) for r in table] or [0])
+    for spec in args.units:
+        unit, count = spec.split("=")
+        pool = [c for c in candidates(unit) if (c[0], str(c[1])) not in taken]
+        half = int(count) // 2
+        control = [c for c in pool if c[2] == "control"]
+        data = [c for c in pool if c[2] == "data"]
+        picks = shuf(control, int(count) - half, args.seed) + shuf(data, half, args.seed)
+        for path, number, kind in picks:
+            with open(path) as handle:
+                old = handle.read().split("\n")[number - 1]
+            operator, new = mutate(old)
+            table.append({"id": "M%02d" % next_id, "unit": unit, "kind": kind, "file": path,
+                          "line": number, "old": old.strip(), "new": new.strip(),
+                          "operator": operator, "test": "", "ci": "no", "note": ""})
+            next_id += 1
+    write_rows(table)
+
+
+def run(args):
+    sim = os.environ.get("SIM_CMD")
+    seed_fmt = os.environ.get("SIM_SEED_FMT", "")
+    if not sim:
+        print("SIM_CMD is not set: run through make mutants")
+        return 1
+    table = [r for r in rows() if (r["ci"] == "yes" or args.ids) and (not args.ids or r["id"] in args.ids)]
+    if not table:
+        print("no mutant is enabled")
+        return 1
+    build = os.path.abspath(os.environ.get("BUILD", "build"))
+    survivors = 0
+    for row in table:
+        work = os.path.join(build, "mutants", row["id"])
+        shutil.rmtree(work, ignore_errors=True)
+        shutil.copytree("rtl", os.path.join(work, "rtl"))
+        os.symlink(os.path.abspath("dv"), os.path.join(work, "dv"))
+        target = os.path.join(work, row["file"])
+        with open(target) as handle:
+            lines = handle.read().split("\n")
+        number = int(row["line"])
+        if lines[number - 1].strip() != row["old"]:
+            print("%s line changed: %s" % (row["id"], row["file"]))
+            survivors += 1
+            continue
+        indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+        lines[number - 1] = indent + row["new"]
+        with open(target, "w") as handle:
+            handle.write("\n".join(lines))
+        tests = [row["test"]] if row["test"] else args.search
+        verdict = "NO TEST"
+        for spec in tests:
+            verdict = run_one(sim, seed_fmt, work, spec, args.timeout)
+            if verdict == "killed":
+                row["test"] = spec
+                break
+        if verdict != "killed":
+            survivors += 1
+        print("%s %-8s %-28s %s" % (row["id"], row["unit"], row["test"], verdict))
+    print("%d mutants, %d not killed" % (len(table), survivors))
+    if args.search:
+        found = {r["id"]: r["test"] for r in table}
+        everything = rows()
+        for row in everything:
+            if not row["test"] and found.get(row["id"]):
+                row["test"] = found[row["id"]]
+        write_rows(everything)
+    return 1 if survivors else 0
+
+
+def run_one(sim, seed_fmt, work, spec, timeout):
+    test, build_no, seed = (spec.split(":") + ["0", "1"])[:3]
+    command = "%s +define+MB_TB_BUILD=%s %s +TEST=%s" % (sim, build_no, seed_fmt % seed, test)
+    try:
+        result = subprocess.run(command, shell=True, cwd=work, capture_output=True,
+                                text=True, timeout=timeout)
+        log = result.stdout + result.stderr
+        status = result.returncode
+    except subprocess.TimeoutExpired:
+        log = "wall-clock timeout"
+        status = None
+    with open(os.path.join(work, "run.log"), "w") as handle:
+        handle.write(log)
+    # A kill is the testbench's own verdict: a failed check, an assertion or
+    # its cycle watchdog. A build error or a wall-clock timeout is none.
+    started = "tb: test" in log
+    if started and ("TEST FAILED" in log or status not in (0, None)):
+        return "killed"
+    if started and status == 0:
+        return "SURVIVED"
+    return "NO VERDICT (build error or timeout)"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    p_draw = sub.add_parser("draw")
+    p_draw.add_argument("units", nargs="+", help="unit=count, e.g. reg=3")
+    p_draw.add_argument("--seed", default="macon")
+    p_run = sub.add_parser("run")
+    p_run.add_argument("ids", nargs="*")
+    p_run.add_argument("--timeout", type=int, default=600)
+    p_run.add_argument("--search", nargs="*", default=[], help="tests to try on rows with none")
+    args = parser.parse_args()
+    return draw(args) if args.command == "draw" else run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
