@@ -1,0 +1,4 @@
+dv/checkers/mb_reg_chk.sv
+dv/checkers/mb_flt_chk.sv
+dv/checkers/mb_seq_chk.sv
+dv/checkers/mb_top_chk.sv
