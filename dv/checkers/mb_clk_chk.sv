@@ -1,0 +1,200 @@
+// Handshake and invariant assertions of the clock monitor.
+module mb_clk_chk #(
+    parameter int NCLK = 4
+) (
+    input logic            clk,
+    input logic            rst_clk_n,
+    input logic            clk_ref,
+    input logic            rst_ref_n,
+    input logic            rst_ret_ref_n,
+    input logic            start_i,
+    input logic            abort_i,
+    input logic            busy_o,
+    input logic            done_o,
+    input logic [    22:0] result_o,
+    input logic [     2:0] flt_evt_o,
+    input logic [     2:0] flt_cause_o,
+    input logic            clk_fatal_ref_o,
+    input logic            fallback_req_o,
+    input logic [NCLK-1:0] mon_is_fail,
+    input logic [NCLK-1:0] mon_is_busy,
+    input logic [     2:0] core_run_q,
+    input logic            core_commit,
+    input logic            src_fail,
+    input logic            src_mon,
+    input logic            sticky
+);
+
+  localparam logic [2:0] RUN_VALID = 3'd2;
+  localparam logic [2:0] RUN_ACTIVE = 3'd3;
+  localparam logic [2:0] ST_PASS = 3'd1;
+  localparam logic [2:0] ST_ABORTED = 3'd5;
+
+  // ENGINE HANDSHAKE
+  a_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_clk_n) done_o |=> !done_o);
+
+  a_done_in_busy :
+  assert property (@(posedge clk) disable iff (!rst_clk_n) done_o |-> busy_o);
+
+  a_start_busy :
+  assert property (@(posedge clk) disable iff (!rst_clk_n) start_i && !busy_o |=> busy_o);
+
+  a_busy_holds :
+  assert property (@(posedge clk) disable iff (!rst_clk_n) busy_o && !done_o |=> busy_o);
+
+  a_busy_ends :
+  assert property (@(posedge clk) disable iff (!rst_clk_n) done_o |=> !busy_o);
+
+  a_result_status :
+  assert property (@(posedge clk) disable iff (!rst_clk_n)
+      done_o |-> (result_o[22:20] >= ST_PASS) && (result_o[22:20] <= ST_ABORTED));
+
+  // FAULT EVENTS
+  a_cause_with_fail_evt :
+  assert property (@(posedge clk) disable iff (!rst_clk_n) flt_evt_o[0] |-> flt_cause_o[0]);
+
+  a_cause_with_drift_evt :
+  assert property (@(posedge clk) disable iff (!rst_clk_n) flt_evt_o[1] |-> flt_cause_o[1]);
+
+  a_cause_with_cfg_evt :
+  assert property (@(posedge clk) disable iff (!rst_clk_n) flt_evt_o[2] |-> flt_cause_o[2]);
+
+  // CORE INVARIANTS
+  a_fatal_follows_fail :
+  assert property (@(posedge clk_ref) disable iff (!rst_ref_n)
+      (mon_is_fail != '0) |=> clk_fatal_ref_o);
+
+  a_fatal_only_after_fail :
+  assert property (@(posedge clk_ref) disable iff (!rst_ret_ref_n)
+      !clk_fatal_ref_o ##1 clk_fatal_ref_o |-> $past(
+      mon_is_fail != '0
+  ));
+
+  a_fallback_on_fail :
+  assert property (@(posedge clk_ref) disable iff (!rst_ref_n) src_fail |=> fallback_req_o);
+
+  a_fallback_sticky :
+  assert property (@(posedge clk_ref) disable iff (!rst_ref_n) sticky |=> fallback_req_o);
+
+  a_fallback_low_only_mon :
+  assert property (@(posedge clk_ref) disable iff (!rst_ref_n) !fallback_req_o |-> $past(
+      src_mon && !sticky
+  ));
+
+  a_no_check_outside_run :
+  assert property (@(posedge clk_ref) disable iff (!rst_ref_n)
+      (core_run_q != RUN_ACTIVE) |-> (mon_is_busy == '0));
+
+  a_no_commit_in_run :
+  assert property (@(posedge clk_ref) disable iff (!rst_ref_n)
+      core_commit |-> (core_run_q != RUN_VALID) && (core_run_q != RUN_ACTIVE));
+
+  // COVERAGE
+  c_abort_while_busy :
+  cover property (@(posedge clk) disable iff (!rst_clk_n) busy_o && abort_i && done_o);
+
+  c_fatal_set :
+  cover property (@(posedge clk_ref) disable iff (!rst_ret_ref_n) !clk_fatal_ref_o ##1 clk_fatal_ref_o);
+
+endmodule
+
+// Toggle crossing: the held word is stable while a transfer is in flight.
+module mb_clk_xing_chk #(
+    parameter int WIDTH = 8
+) (
+    input logic             src_clk,
+    input logic             src_rst_n,
+    input logic             src_ready_o,
+    input logic             src_valid_i,
+    input logic [WIDTH-1:0] xs_data_q,
+    input logic             dst_clk,
+    input logic             dst_rst_n,
+    input logic             dst_valid_o
+);
+
+  a_data_held :
+  assert property (@(posedge src_clk) disable iff (!src_rst_n) !src_ready_o |=> $stable(xs_data_q));
+
+  a_dst_pulse :
+  assert property (@(posedge dst_clk) disable iff (!dst_rst_n) dst_valid_o |=> !dst_valid_o);
+
+  c_transfer :
+  cover property (@(posedge src_clk) disable iff (!src_rst_n) src_valid_i && src_ready_o);
+
+endmodule
+
+// Gray counter: one bit changes per monitored clock edge.
+module mb_clk_cnt_chk #(
+    parameter int WIDTH = 16
+) (
+    input logic             mclk,
+    input logic             cnt_rst_n,
+    input logic [WIDTH-1:0] cnt_bin_q,
+    input logic [WIDTH-1:0] gray_o
+);
+
+  logic coherent;
+
+  // a counter that starts from an unknown pair is judged from its first step on
+  assign coherent = (gray_o == (cnt_bin_q ^ (cnt_bin_q >> 1)));
+
+  a_gray_step :
+  assert property (@(posedge mclk) disable iff (!cnt_rst_n) $past(
+      coherent
+  ) |-> ($countones(
+      gray_o ^ $past(gray_o)
+  ) <= 1));
+
+  a_gray_coherent :
+  assert property (@(posedge mclk) disable iff (!cnt_rst_n) $past(coherent) |-> coherent);
+
+endmodule
+
+bind mb_clk mb_clk_chk #(
+    .NCLK(NCLK)
+) u_mb_clk_chk (
+    .clk            (clk),
+    .rst_clk_n      (rst_clk_n),
+    .clk_ref        (clk_ref),
+    .rst_ref_n      (rst_ref_n),
+    .rst_ret_ref_n  (rst_ret_ref_n),
+    .start_i        (start_i),
+    .abort_i        (abort_i),
+    .busy_o         (busy_o),
+    .done_o         (done_o),
+    .result_o       (result_o),
+    .flt_evt_o      (flt_evt_o),
+    .flt_cause_o    (flt_cause_o),
+    .clk_fatal_ref_o(clk_fatal_ref_o),
+    .fallback_req_o (fallback_req_o),
+    .mon_is_fail    (u_core.mon_is_fail),
+    .mon_is_busy    (u_core.mon_is_busy),
+    .core_run_q     (u_core.core_run_q),
+    .core_commit    (u_core.core_commit),
+    .src_fail       (u_core.core_src_fail),
+    .src_mon        (u_core.core_src_mon),
+    .sticky         (u_core.core_sticky_q)
+);
+
+bind mb_clk_xing mb_clk_xing_chk #(
+    .WIDTH(WIDTH)
+) u_mb_clk_xing_chk (
+    .src_clk    (src_clk),
+    .src_rst_n  (src_rst_n),
+    .src_ready_o(src_ready_o),
+    .src_valid_i(src_valid_i),
+    .xs_data_q  (xs_data_q),
+    .dst_clk    (dst_clk),
+    .dst_rst_n  (dst_rst_n),
+    .dst_valid_o(dst_valid_o)
+);
+
+bind mb_clk_cnt mb_clk_cnt_chk #(
+    .WIDTH(WIDTH)
+) u_mb_clk_cnt_chk (
+    .mclk     (mclk),
+    .cnt_rst_n(cnt_rst_n),
+    .cnt_bin_q(cnt_bin_q),
+    .gray_o   (gray_o)
+);
