@@ -9,4 +9,15 @@ rtl/units/mb_flt.v
 rtl/units/mb_seq_arb.v
 rtl/units/mb_seq_post.v
 rtl/units/mb_seq.v
+rtl/units/mb_crc.v
+rtl/units/mb_sup_sort16.v
+rtl/units/mb_sup_div.v
+rtl/units/mb_sup_regs.v
+rtl/units/mb_sup.v
+rtl/units/mb_clk_xing.v
+rtl/units/mb_clk_cnt.v
+rtl/units/mb_clk_mon.v
+rtl/units/mb_clk_core.v
+rtl/units/mb_clk_regs.v
+rtl/units/mb_clk.v
 rtl/mb_top.v

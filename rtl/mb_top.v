@@ -422,65 +422,77 @@ module mb_top (
       .flt_clk_clr_o(flt_clk_clr)
   );
 
-  // mb_clk's clk_ref fatal flop joins this AND once mb_clk is instantiated.
-  assign err_n_o = flt_err_n;
 
-  // SUPPLY DIGEST (mb_sup, not yet instantiated)
-  assign eng_busy[MB_ENG_SUP] = 1'b0;
-  assign eng_done[MB_ENG_SUP] = 1'b0;
-  assign eng_result[MB_ENG_SUP*RES_W+:RES_W] = {RES_W{1'b0}};
-  assign flt_evt[MB_SRC_SUP] = 1'b0;
-  assign flt_cause[MB_SRC_SUP] = 1'b0;
-  assign flt_code[MB_SRC_SUP*8+:8] = 8'd0;
-  assign flt_item[MB_SRC_SUP*8+:8] = 8'd0;
-  assign flt_evt[MB_SRC_SUP_CFG] = 1'b0;
-  assign flt_cause[MB_SRC_SUP_CFG] = 1'b0;
-  assign flt_code[MB_SRC_SUP_CFG*8+:8] = 8'd0;
-  assign flt_item[MB_SRC_SUP_CFG*8+:8] = 8'd0;
-  assign rb_rdata[MB_WIN_SUP*32+:32] = 32'd0;
-  assign rb_err[MB_WIN_SUP] = 1'b0;
-  assign adc_chan_o = 3'd0;
-  assign adc_start_o = 1'b0;
-  wire unused_sup = ^{
-    eng_start[MB_ENG_SUP],
-    eng_mode[MB_ENG_SUP*MB_MODE_W+:MB_MODE_W],
-    eng_abort[MB_ENG_SUP],
-    rb_sel[MB_WIN_SUP],
-    adc_done_i,
-    adc_data_i
-  };
+  // SUPPLY DIGEST
+  mb_sup #(
+      .NRAIL(MB_NRAIL)
+  ) u_sup (
+      .clk          (clk),
+      .rst_clk_n    (rst_clk_n),
+      .rst_ret_clk_n(rst_ret_clk_n),
+      .frz          (frz),
+      .rb_sel_i     (rb_sel[MB_WIN_SUP]),
+      .rb_addr_i    (rb_addr),
+      .rb_wdata_i   (rb_wdata),
+      .rb_wr_i      (rb_wr),
+      .rb_rd_i      (rb_rd),
+      .rb_rdata_o   (rb_rdata[MB_WIN_SUP*32+:32]),
+      .rb_err_o     (rb_err[MB_WIN_SUP]),
+      .start_i      (eng_start[MB_ENG_SUP]),
+      .mode_i       (eng_mode[MB_ENG_SUP*MB_MODE_W+:MB_MODE_W]),
+      .abort_i      (eng_abort[MB_ENG_SUP]),
+      .busy_o       (eng_busy[MB_ENG_SUP]),
+      .done_o       (eng_done[MB_ENG_SUP]),
+      .result_o     (eng_result[MB_ENG_SUP*RES_W+:RES_W]),
+      .flt_evt_o    (flt_evt[MB_SRC_SUP+:2]),
+      .flt_cause_o  (flt_cause[MB_SRC_SUP+:2]),
+      .flt_code_o   (flt_code[MB_SRC_SUP*8+:16]),
+      .flt_item_o   (flt_item[MB_SRC_SUP*8+:16]),
+      .adc_chan_o   (adc_chan_o),
+      .adc_start_o  (adc_start_o),
+      .adc_done_i   (adc_done_i),
+      .adc_data_i   (adc_data_i)
+  );
 
-  // CLOCK MONITOR (mb_clk, not yet instantiated)
-  assign eng_busy[MB_ENG_CLK] = 1'b0;
-  assign eng_done[MB_ENG_CLK] = 1'b0;
-  assign eng_result[MB_ENG_CLK*RES_W+:RES_W] = {RES_W{1'b0}};
-  assign flt_evt[MB_SRC_CLK] = 1'b0;
-  assign flt_cause[MB_SRC_CLK] = 1'b0;
-  assign flt_code[MB_SRC_CLK*8+:8] = 8'd0;
-  assign flt_item[MB_SRC_CLK*8+:8] = 8'd0;
-  assign flt_evt[MB_SRC_CLK_DRIFT] = 1'b0;
-  assign flt_cause[MB_SRC_CLK_DRIFT] = 1'b0;
-  assign flt_code[MB_SRC_CLK_DRIFT*8+:8] = 8'd0;
-  assign flt_item[MB_SRC_CLK_DRIFT*8+:8] = 8'd0;
-  assign flt_evt[MB_SRC_CLK_CFG] = 1'b0;
-  assign flt_cause[MB_SRC_CLK_CFG] = 1'b0;
-  assign flt_code[MB_SRC_CLK_CFG*8+:8] = 8'd0;
-  assign flt_item[MB_SRC_CLK_CFG*8+:8] = 8'd0;
-  assign rb_rdata[MB_WIN_CLK*32+:32] = 32'd0;
-  assign rb_err[MB_WIN_CLK] = 1'b0;
-  assign fallback_req_o = 1'b1;
-  wire unused_clk = ^{
-    eng_start[MB_ENG_CLK],
-    eng_mode[MB_ENG_CLK*MB_MODE_W+:MB_MODE_W],
-    eng_abort[MB_ENG_CLK],
-    rb_sel[MB_WIN_CLK],
-    clk_wdog_limit,
-    flt_clk_clr,
-    rst_ref_n,
-    rst_ret_ref_n,
-    mclk_i,
-    mclk_lock_i
-  };
+  // CLOCK MONITOR
+  wire clk_fatal_ref;
+
+  mb_clk #(
+      .NCLK(MB_NCLK)
+  ) u_clk (
+      .clk             (clk),
+      .rst_clk_n       (rst_clk_n),
+      .rst_ret_clk_n   (rst_ret_clk_n),
+      .frz             (frz),
+      .clk_ref         (clk_ref),
+      .rst_ref_n       (rst_ref_n),
+      .rst_ret_ref_n   (rst_ret_ref_n),
+      .mclk_i          (mclk_i),
+      .mclk_lock_i     (mclk_lock_i),
+      .rb_sel_i        (rb_sel[MB_WIN_CLK]),
+      .rb_addr_i       (rb_addr),
+      .rb_wdata_i      (rb_wdata),
+      .rb_wr_i         (rb_wr),
+      .rb_rd_i         (rb_rd),
+      .rb_rdata_o      (rb_rdata[MB_WIN_CLK*32+:32]),
+      .rb_err_o        (rb_err[MB_WIN_CLK]),
+      .start_i         (eng_start[MB_ENG_CLK]),
+      .mode_i          (eng_mode[MB_ENG_CLK*MB_MODE_W+:MB_MODE_W]),
+      .abort_i         (eng_abort[MB_ENG_CLK]),
+      .busy_o          (eng_busy[MB_ENG_CLK]),
+      .done_o          (eng_done[MB_ENG_CLK]),
+      .result_o        (eng_result[MB_ENG_CLK*RES_W+:RES_W]),
+      .clk_wdog_limit_i(clk_wdog_limit),
+      .flt_evt_o       (flt_evt[MB_SRC_CLK+:3]),
+      .flt_cause_o     (flt_cause[MB_SRC_CLK+:3]),
+      .flt_code_o      (flt_code[MB_SRC_CLK*8+:24]),
+      .flt_item_o      (flt_item[MB_SRC_CLK*8+:24]),
+      .flt_clk_clr_i   (flt_clk_clr),
+      .clk_fatal_ref_o (clk_fatal_ref),
+      .fallback_req_o  (fallback_req_o)
+  );
+
+  assign err_n_o = flt_err_n & ~clk_fatal_ref;
 
   // MEMORY TEST AND COLLARS (mb_mbist, mb_col, not yet instantiated)
   assign eng_busy[MB_ENG_MBIST] = 1'b0;
@@ -554,37 +566,40 @@ module mb_top (
     iso_ack_i
   };
 
-  // IMAGE CHECK (mb_crc, not yet instantiated)
-  assign eng_busy[MB_ENG_CRC] = 1'b0;
-  assign eng_done[MB_ENG_CRC] = 1'b0;
-  assign eng_result[MB_ENG_CRC*RES_W+:RES_W] = {RES_W{1'b0}};
-  assign flt_evt[MB_SRC_IMG] = 1'b0;
-  assign flt_cause[MB_SRC_IMG] = 1'b0;
-  assign flt_code[MB_SRC_IMG*8+:8] = 8'd0;
-  assign flt_item[MB_SRC_IMG*8+:8] = 8'd0;
-  assign flt_evt[MB_SRC_IMG_CFG] = 1'b0;
-  assign flt_cause[MB_SRC_IMG_CFG] = 1'b0;
-  assign flt_code[MB_SRC_IMG_CFG*8+:8] = 8'd0;
-  assign flt_item[MB_SRC_IMG_CFG*8+:8] = 8'd0;
-  assign rb_rdata[MB_WIN_CRC*32+:32] = 32'd0;
-  assign rb_err[MB_WIN_CRC] = 1'b0;
-  assign haddr_o = 32'd0;
-  assign htrans_o = 2'b00;
-  assign hburst_o = 3'b000;
-  assign hsize_o = 3'b010;
-  assign hwrite_o = 1'b0;
-  assign hmastlock_o = 1'b0;
-  assign hprot_o = 4'b0011;
-  assign hwdata_o = 32'd0;
-  wire unused_crc = ^{
-    eng_start[MB_ENG_CRC],
-    eng_mode[MB_ENG_CRC*MB_MODE_W+:MB_MODE_W],
-    eng_abort[MB_ENG_CRC],
-    rb_sel[MB_WIN_CRC],
-    hready_i,
-    hresp_i,
-    hrdata_i
-  };
+  // IMAGE CHECK
+  mb_crc u_crc (
+      .clk        (clk),
+      .rst_clk_n  (rst_clk_n),
+      .frz        (frz),
+      .rb_sel_i   (rb_sel[MB_WIN_CRC]),
+      .rb_addr_i  (rb_addr),
+      .rb_wdata_i (rb_wdata),
+      .rb_wr_i    (rb_wr),
+      .rb_rd_i    (rb_rd),
+      .rb_rdata_o (rb_rdata[MB_WIN_CRC*32+:32]),
+      .rb_err_o   (rb_err[MB_WIN_CRC]),
+      .start_i    (eng_start[MB_ENG_CRC]),
+      .mode_i     (eng_mode[MB_ENG_CRC*MB_MODE_W+:MB_MODE_W]),
+      .abort_i    (eng_abort[MB_ENG_CRC]),
+      .busy_o     (eng_busy[MB_ENG_CRC]),
+      .done_o     (eng_done[MB_ENG_CRC]),
+      .result_o   (eng_result[MB_ENG_CRC*RES_W+:RES_W]),
+      .flt_evt_o  (flt_evt[MB_SRC_IMG+:2]),
+      .flt_cause_o(flt_cause[MB_SRC_IMG+:2]),
+      .flt_code_o (flt_code[MB_SRC_IMG*8+:16]),
+      .flt_item_o (flt_item[MB_SRC_IMG*8+:16]),
+      .haddr_o    (haddr_o),
+      .htrans_o   (htrans_o),
+      .hburst_o   (hburst_o),
+      .hsize_o    (hsize_o),
+      .hwrite_o   (hwrite_o),
+      .hprot_o    (hprot_o),
+      .hmastlock_o(hmastlock_o),
+      .hwdata_o   (hwdata_o),
+      .hready_i   (hready_i),
+      .hresp_i    (hresp_i),
+      .hrdata_i   (hrdata_i)
+  );
 
   // RUN-TIME SCHEDULER (mb_rts, large build only, not yet instantiated)
   assign rts_req = 1'b0;

@@ -2,3 +2,6 @@ dv/checkers/mb_reg_chk.sv
 dv/checkers/mb_flt_chk.sv
 dv/checkers/mb_seq_chk.sv
 dv/checkers/mb_top_chk.sv
+dv/checkers/mb_sup_chk.sv
+dv/checkers/mb_crc_chk.sv
+dv/checkers/mb_clk_chk.sv
