@@ -248,9 +248,9 @@ After a failure no new conversion starts, and ``done`` comes once no
 conversion is in flight and every measurement already taken has been
 evaluated. If several failures are found, the run reports the rail that
 comes first in the order. When every entry passes, the run ends with
-``MB_ST_PASS``, ``MB_CODE_NONE`` and item zero, 18 cycles after the 16th
+``MB_ST_PASS``, ``MB_CODE_NONE`` and item zero, 23 cycles after the 16th
 ``adc_done_i`` of the last rail. The reference run of 8 rails with an ADC
-that answers in 96 cycles therefore takes 3 + 127 x 98 + 96 + 18 = 12,563
+that answers in 96 cycles therefore takes 3 + 127 x 98 + 96 + 23 = 12,568
 cycles from ``start`` to ``done``.
 
 An abort stops new conversions. ``done`` with ``MB_ST_ABORTED`` follows

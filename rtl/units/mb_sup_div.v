@@ -22,8 +22,8 @@ module mb_sup_div #(
   localparam integer NUM_W = MAG_W + 10;  // 1000 |D| + nom
   localparam integer QUO_W = DEV_W - 1;  // magnitude bits of the result
   localparam integer SHIFT_W = DEN_W + QUO_W;  // widest shifted divisor
-  localparam integer STEPS_PER_STAGE = 2;
-  localparam integer DIV_STAGES = (QUO_W + STEPS_PER_STAGE - 1) >> 1;
+  localparam integer STEPS_PER_STAGE = 1;  // one subtract a stage meets 96 MHz at the slow corner
+  localparam integer DIV_STAGES = (QUO_W + STEPS_PER_STAGE - 1) / STEPS_PER_STAGE;
   localparam [QUO_W-1:0] QUO_MAX = {QUO_W{1'b1}};
 
   // PREPARE
