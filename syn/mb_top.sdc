@@ -10,10 +10,10 @@ create_clock -name mclk3 -period 5.0 [get_ports {mclk_i[3]}]
 set_clock_groups -asynchronous -group {clk} -group {clk_ref} -group {mclk0} -group {mclk1} -group {mclk2} -group {mclk3}
 
 # Ports on clk: a third of the period outside, at least 0.2 ns hold.
-set clk_inputs [remove_from_collection [all_inputs] [get_ports {clk clk_ref mclk_i* rst_n rst_ret_n mclk_lock_i* iso_ack_i*}]]
+set clk_inputs [get_ports {post_en_i psel_i penable_i pwrite_i paddr_i* pwdata_i* pstrb_i* pprot_i* hready_i hresp_i hrdata_i* adc_done_i adc_data_i* scan_out_i* fn_valid_i* fn_we_i* fn_addr_i* fn_wdata_i* fn_wmask_i* ram_rdata_i* rts_win_i}]
 set_input_delay -clock clk -max 3.5 $clk_inputs
 set_input_delay -clock clk -min 0.2 $clk_inputs
-set clk_outputs [remove_from_collection [all_outputs] [get_ports {fallback_req_o err_n_o}]]
+set clk_outputs [get_ports {pready_o prdata_o* pslverr_o haddr_o* htrans_o* hburst_o* hsize_o* hwrite_o hprot_o* hmastlock_o hwdata_o* adc_chan_o* adc_start_o scan_in_o* scan_en_o* cg_en_o* test_mode_o* iso_req_o* clamp_o* dom_rst_n_o* fn_ready_o* fn_rvalid_o* fn_rdata_o* ram_cs_o* ram_we_o* ram_addr_o* ram_wdata_o* ram_wmask_o* rts_busy_o post_done_o post_pass_o clk_degraded_o irq_o}]
 set_output_delay -clock clk -max 3.5 $clk_outputs
 set_output_delay -clock clk -min -0.2 $clk_outputs
 
