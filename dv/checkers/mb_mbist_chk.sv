@@ -1,0 +1,108 @@
+// Engine handshake, power budget and lane rules of the memory-test engine.
+module mb_mbist_chk #(
+    parameter int NMEM = 16,
+    parameter int NGRP = 4
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic              start,
+    input logic              abort,
+    input logic              busy,
+    input logic              done,
+    input logic [      22:0] result,
+    input logic [  NMEM-1:0] own,
+    input logic [NMEM*4-1:0] weight,
+    input logic [       7:0] budget,
+    input logic [       7:0] held_sum,
+    input logic [  NMEM-1:0] fail_valid,
+    input logic [       4:0] log_count,
+    input logic [  NMEM-1:0] ram_cs
+);
+
+  localparam int MPG = NMEM / NGRP;
+  localparam logic [2:0] ST_ABORTED = 3'd5;
+
+  // POWER BUDGET
+  logic [8:0] own_sum;
+  always_comb begin
+    own_sum = '0;
+    for (int m = 0; m < NMEM; m++) begin
+      if (own[m]) own_sum = own_sum + 9'(weight[4*m+:4]);
+    end
+  end
+
+  a_budget_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) own_sum <= {1'b0, budget});
+
+  a_budget_sum :
+  assert property (@(posedge clk) disable iff (!rst_n) held_sum <= budget);
+
+  // LANES
+  logic [NGRP-1:0] group_multi;
+  logic [NGRP-1:0] group_own_multi;
+  always_comb begin
+    for (int g = 0; g < NGRP; g++) begin
+      group_multi[g] = !$onehot0(fail_valid[g*MPG+:MPG]);
+      group_own_multi[g] = !$onehot0(own[g*MPG+:MPG]);
+    end
+  end
+
+  a_one_report_per_group :
+  assert property (@(posedge clk) disable iff (!rst_n) group_multi == '0);
+
+  a_one_memory_per_lane :
+  assert property (@(posedge clk) disable iff (!rst_n) group_own_multi == '0);
+
+  a_log_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) log_count <= 5'd16);
+
+  // ENGINE HANDSHAKE
+  a_busy_after_start :
+  assert property (@(posedge clk) disable iff (!rst_n) (start && !busy) |=> busy);
+
+  a_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) done |=> !done);
+
+  a_done_in_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> busy);
+
+  a_busy_ends :
+  assert property (@(posedge clk) disable iff (!rst_n) done |=> !busy);
+
+  a_aborted_only_on_abort :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (done && result[22:20] == ST_ABORTED) |-> (abort || $past(
+      abort
+  )));
+
+  a_idle_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) !busy |-> own == '0);
+
+  // COVERAGE
+  c_abort_run :
+  cover property (@(posedge clk) disable iff (!rst_n) busy && abort ##1 busy);
+
+  c_full_log :
+  cover property (@(posedge clk) disable iff (!rst_n) log_count == 5'd16);
+
+endmodule
+
+bind mb_mbist mb_mbist_chk #(
+    .NMEM(NMEM),
+    .NGRP(NGRP)
+) u_mb_mbist_chk (
+    .clk       (clk),
+    .rst_n     (rst_clk_n),
+    .start     (start_i),
+    .abort     (abort_i),
+    .busy      (busy_o),
+    .done      (done_o),
+    .result    (result_o),
+    .own       (lane_own),
+    .weight    (weight_q),
+    .budget    (budget_q),
+    .held_sum  (u_pwr.sum_q),
+    .fail_valid(fail_valid),
+    .log_count (log_count),
+    .ram_cs    (ram_cs_o)
+);
