@@ -9,6 +9,7 @@ EQV := eqcheck
 # $(call sim_cmd,FILE_ARGS,TOP): compile and run in one step, four-state
 sim_cmd = $(SIM) sim --cache $(BUILD)/simcache $(1) --top $(2)
 sim_seed_arg = --seed $(1)
+sim_param_arg = -G $(1)
 sim_xstart_arg = --two-state=random:$(1) --two-state-module mb_top
 
 # STRUCTURAL CHECK
