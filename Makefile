@@ -14,7 +14,7 @@ BUILDS := 0 1
 
 .PHONY: check lint elab test unit mutants synth golden fault-coverage clean
 
-check: lint elab test mutants
+check: lint elab test unit mutants
 
 # LINT
 lint:
@@ -44,9 +44,23 @@ test:
 	@SIM_CMD='$(call sim_cmd,-f $(RTL_LIST) -f $(TB_LIST),tb_top)' SIM_SEED_FMT='$(call sim_seed_arg,%s)' \
 	  scripts/regress.sh $(TEST_LIST) $(KNOWN_FAIL)
 
+# UNIT TESTBENCHES (name:top:build)
+UNIT_RUNS := mbist:tb_mbist:0 mbist:tb_mbist:1
+
+unit:
+	@mkdir -p $(BUILD)/unit
+	@for run in $(UNIT_RUNS); do \
+	  set -- $$(echo $$run | tr ':' ' '); \
+	  log=$(BUILD)/unit/$$1.b$$3.log; \
+	  $(call sim_cmd,-f dv/unit/$$1/files.f,$$2) $(call sim_param_arg,BUILD=$$3) $(call sim_seed_arg,1) > $$log 2>&1; \
+	  if [ $$? -eq 0 ] && grep -q "^PASS $$2" $$log; then echo "PASS       $$2 build $$3"; \
+	  else echo "FAIL       $$2 build $$3 (see $$log)"; exit 1; fi; \
+	done
+
 # MUTANTS
 mutants:
 	@SIM_CMD='$(call sim_cmd,-f $(RTL_LIST) -f $(TB_LIST),tb_top)' SIM_SEED_FMT='$(call sim_seed_arg,%s)' \
+	  UNIT_CMD='$(call sim_cmd,-f dv/unit/{name}/files.f,tb_{name}) $(call sim_param_arg,BUILD={build}) $(call sim_seed_arg,1)' \
 	  $(PYTHON) scripts/mutants.py run
 
 # SYNTHESIS

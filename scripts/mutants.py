@@ -176,8 +176,15 @@ def run(args):
 
 
 def run_one(sim, seed_fmt, work, spec, timeout):
-    test, build_no, seed = (spec.split(":") + ["0", "1"])[:3]
-    command = "%s +define+MB_TB_BUILD=%s %s +TEST=%s" % (sim, build_no, seed_fmt % seed, test)
+    if spec.startswith("unit/"):
+        # A unit testbench: unit/NAME:BUILD, run by the command in UNIT_CMD.
+        name, build_no = (spec[5:].split(":") + ["0"])[:2]
+        command = os.environ["UNIT_CMD"].format(name=name, build=build_no)
+        start_mark, fail_mark = "TEST ", "FAIL tb_"
+    else:
+        test, build_no, seed = (spec.split(":") + ["0", "1"])[:3]
+        command = "%s +define+MB_TB_BUILD=%s %s +TEST=%s" % (sim, build_no, seed_fmt % seed, test)
+        start_mark, fail_mark = "tb: test", "TEST FAILED"
     try:
         result = subprocess.run(command, shell=True, cwd=work, capture_output=True,
                                 text=True, timeout=timeout)
@@ -190,8 +197,8 @@ def run_one(sim, seed_fmt, work, spec, timeout):
         handle.write(log)
     # A kill is the testbench's own verdict: a failed check, an assertion or
     # its cycle watchdog. A build error or a wall-clock timeout is none.
-    started = "tb: test" in log
-    if started and ("TEST FAILED" in log or status not in (0, None)):
+    started = start_mark in log
+    if started and (fail_mark in log or status not in (0, None)):
         return "killed"
     if started and status == 0:
         return "SURVIVED"
