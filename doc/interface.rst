@@ -119,10 +119,12 @@ that software writes.
 Ports
 -----
 
-Every output is driven from a flop with two exceptions. ``err_n_o`` is
-the AND of two flops, one per clock domain, and the APB read response
+Every output is driven from a flop with three exceptions. ``err_n_o`` is
+the AND of two flops, one per clock domain. The APB read response
 (``prdata_o``, ``pslverr_o``) is selected from the read-data flops of the
-addressed unit. ``N = NDOM * NCHAIN``.
+addressed unit. ``fn_ready_o`` is a flop gated by the freeze, so that no
+functional request is accepted in the first cycle of a warm reset and then
+lost. ``N = NDOM * NCHAIN``.
 
 .. list-table::
    :header-rows: 1
@@ -451,3 +453,11 @@ fixed as follows. Each unit section gives the details.
 .. include:: regs_seq.rst
 
 .. include:: regs_flt.rst
+
+.. include:: regs_sup.rst
+
+.. include:: regs_clk.rst
+
+.. include:: regs_mbist.rst
+
+.. include:: regs_crc.rst

@@ -1,5 +1,5 @@
 Clock monitor (window 4)
-========================
+------------------------
 
 The clock monitor counts each monitored clock against the 16 MHz reference
 oscillator ``clk_ref``. Every monitored clock ``mclk_i[k]`` drives nothing
@@ -21,7 +21,7 @@ All cycle counts in this section are ``clk_ref`` cycles unless stated
 otherwise. ``NCLK`` is 4 in the large build and 2 in the small build.
 
 Registers
----------
+~~~~~~~~~
 
 Offsets are bytes inside window 4. Registers of clocks that the build does
 not have read as zero and ignore writes. Fields not listed read as zero.
@@ -70,7 +70,7 @@ Every read-write register is reset by the warm reset.
      - Clock *k* check state, failure code and last count
 
 CTRL
-~~~~
+^^^^
 
 .. list-table::
    :header-rows: 1
@@ -98,7 +98,7 @@ CTRL
      - Stage register changes in the core without committing them
 
 STATUS
-~~~~~~
+^^^^^^
 
 .. list-table::
    :header-rows: 1
@@ -133,7 +133,7 @@ Bits [3:2] and [19:8] are copies sent by the core, so they lag the core by
 the status latency given under *Crossings*.
 
 Per-clock registers
-~~~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^^^
 
 .. list-table::
    :header-rows: 1
@@ -246,7 +246,7 @@ has clocks 0 and 1 only.
      - 0
 
 Counting
---------
+~~~~~~~~
 
 The window timer is free-running. It counts 0 to WINDOW−1, and the cycle
 in which it holds WINDOW−1 is a boundary. At each boundary the core takes
@@ -274,7 +274,7 @@ A running clock must therefore make its Gray value change at least once
 every LOSS − 2 cycles (at LOSS = 32, any clock above 0.6 MHz).
 
 Clock states
-------------
+~~~~~~~~~~~~
 
 Each clock has its own state, which software reads in STATE\ *k*.
 
@@ -298,7 +298,7 @@ Each clock has its own state, which software reads in STATE\ *k*.
      - Not checked in the last stage run because its parent failed
 
 Stage run
----------
+~~~~~~~~~
 
 The CLK stage is started by mb_seq through the engine handshake. The mode
 word carries only the owner. When the core takes the start it spends one
@@ -390,7 +390,7 @@ On a watchdog expiry or an abort, every clock in WAIT or CHECK returns to
 OFF. Clocks in MON are not touched.
 
 Continuous monitoring
----------------------
+~~~~~~~~~~~~~~~~~~~~~
 
 A clock is monitored from the cycle it enters MON, whether or not the rest
 of the stage has finished, and for as long as it stays enabled. In MON:
@@ -415,7 +415,7 @@ synchronizer flop resolves late. At LOSS = 56 the flag is therefore set
 limit of 64.
 
 Fallback request
-----------------
+~~~~~~~~~~~~~~~~
 
 ``fallback_req_o`` comes from a ``clk_ref`` flop and is high after reset.
 It is low only while the clock named by SOURCE is in MON and that clock has
@@ -427,7 +427,7 @@ warm or power-on reset, even if a later stage passes the clock again.
 Disabling the source clock also raises it, but not for good.
 
 Fatal flop and fault events
----------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``clk_fatal_ref_o`` is a ``clk_ref`` flop reset only by the power-on
 reset. It is set one cycle after any clock enters FAIL, which is within
@@ -470,7 +470,7 @@ cause levels are synchronized copies of core levels, ORed with the event
 so that they are high in the event cycle.
 
 Crossings
----------
+~~~~~~~~~
 
 Each crossing is a toggle request with a data word held by the sender, two
 synchronizer flops and an edge detector at the receiver, and a toggle
@@ -517,7 +517,7 @@ including the ``done_o`` cycle, and ``done_o`` is one cycle long. Exactly
 one ``done_o`` answers every taken start.
 
 Register load
--------------
+~~~~~~~~~~~~~
 
 A write marks the register as changed. The ``clk`` side sends changed
 registers one at a time, lowest offset first, as a word carrying the
@@ -546,7 +546,7 @@ its start. A start while HOLD is set runs with the values committed
 before, because staged words without the commit flag do not hold it back.
 
 Resets
-------
+~~~~~~
 
 A warm reset resets the core on ``rst_ref_n`` and the ``clk`` side on
 ``rst_clk_n``. Clock states, the fallback request (high) and every

@@ -1,5 +1,5 @@
 Boot-image reader (window 8)
-============================
+----------------------------
 
 mb_crc reads the boot image over AHB-Lite and checks its CRC-32. The image
 is ``IMG_LEN`` bytes long starting at ``IMG_BASE``. Its last four bytes are
@@ -14,7 +14,7 @@ IMG run) through the engine handshake. Base, length and retry count are
 copied when the run starts, so writes during a run apply to the next one.
 
 Registers
----------
+~~~~~~~~~
 
 Offsets are bytes inside the window. Reset values are those after either
 reset. Every register is 32 bits and ignores writes to its read-only bits.
@@ -103,7 +103,7 @@ the trailer has been read, so they stay zero after a config error, a bus
 error or an abort. ``IMG_ERR_ADDR`` is written at every ERROR response.
 
 Results
--------
+~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -140,7 +140,7 @@ error ends the run with ``done`` in the cycle after ``start`` and no bus
 transfer.
 
 Bus transfers
--------------
+~~~~~~~~~~~~~
 
 The image is read as ``IMG_LEN / 4`` words at increasing addresses, every
 word exactly once unless a burst is retried. We use two kinds of transfer:
@@ -167,7 +167,7 @@ response and ``w`` wait states per transfer therefore ends with ``done``
 ``N * (w + 1) + 3`` cycles after ``start``.
 
 ERROR responses and retries
----------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 On an ERROR response the engine drives IDLE in the second cycle of the
 response, which cancels any address phase that was waiting, including the
@@ -184,7 +184,7 @@ different bursts do not add up. ``RETRIES`` counts every retried burst of
 the run.
 
 Abort and reset
----------------
+~~~~~~~~~~~~~~~
 
 An abort stops the run at the next burst boundary. A SINGLE transfer that
 has been issued, or the rest of an INCR16 burst, completes first, because

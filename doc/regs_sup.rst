@@ -1,5 +1,5 @@
 Supply digest (window 3)
-========================
+------------------------
 
 mb_sup measures the supply rails through the chip's 12-bit SAR ADC. It is
 the only driver of the ADC port and never has more than one conversion in
@@ -14,7 +14,7 @@ hysteresis, until the next reset. Monitoring is not a run, so ``busy``
 covers only stage runs.
 
 Measurement
------------
+~~~~~~~~~~~
 
 A conversion is a one-cycle ``adc_start_o`` with the rail number on
 ``adc_chan_o``, answered by a one-cycle ``adc_done_i`` with the result on
@@ -45,7 +45,7 @@ A rail is inside its window when ``|DEV| <= WINDOW``. A result with
 ``MB_CODE_SUP_HIGH``.
 
 Registers
----------
+~~~~~~~~~
 
 Offsets are bytes inside the window. ``r`` is the rail number, from 0 to
 ``NRAIL - 1``. Registers of rails at or above ``NRAIL`` read as zero. All
@@ -220,7 +220,7 @@ small one. ``COUNT`` and the entries are copied when a run starts.
 sample of a measurement, and ``SUP_TIMEOUT`` when a conversion starts.
 
 SUP run
--------
+~~~~~~~
 
 A start while monitoring has a conversion in flight waits for that
 conversion to end and discards the rail's partial samples. Then the run
@@ -258,7 +258,7 @@ once no conversion is in flight and the pipeline is empty, unless the run
 had already found its result, which it then reports.
 
 Monitoring
-----------
+~~~~~~~~~~
 
 A run that passes arms monitoring and sets ``MON`` to its ``PASSED`` set.
 A run that fails or is aborted leaves both unchanged. While monitoring is
@@ -277,7 +277,7 @@ below ``WINDOW``. A run evaluates without hysteresis and sets ``OUT`` to
 ``OUT`` unchanged.
 
 Fault events
-------------
+~~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
