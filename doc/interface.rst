@@ -460,4 +460,8 @@ fixed as follows. Each unit section gives the details.
 
 .. include:: regs_mbist.rst
 
+.. include:: regs_lbist.rst
+
 .. include:: regs_crc.rst
+
+.. include:: regs_rts.rst

@@ -208,7 +208,7 @@ or not the status bit was set, so software can always clear mb_clk's
 Interrupt
 ~~~~~~~~~
 
-``irq_o`` is a registered level: the OR of ``STATUS`` and ``IRQ_EN``
-bit by bit, ORed with the enabled event bits of window 0 (``STATUS`` and
-``IRQ_EN`` of mb_reg). It follows a change of either with a delay of one
+``irq_o`` is a registered level. It is high while any ``STATUS`` bit is
+set together with its ``IRQ_EN`` bit, or while any event bit of window 0
+is set together with its enable (``STATUS`` and ``IRQ_EN`` of mb_reg). It follows a change of either with a delay of one
 cycle.

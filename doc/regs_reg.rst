@@ -374,8 +374,9 @@ layout:
      - [23:16]
      - Rail, clock, memory or domain number
 
-``FIRST``, ``ABORT`` and ``PEND`` carry a ``VALID`` bit at [31]. Clearing
-``VALID`` leaves the other fields as they were.
+``FIRST``, ``ABORT`` and ``PEND`` carry a ``VALID`` bit at [31]. They are
+read-only. When the bank clears ``PEND.VALID`` after writing the IMG
+record, the other fields of ``PEND`` keep their values.
 
 .. list-table::
    :header-rows: 1
