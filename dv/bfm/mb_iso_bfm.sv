@@ -1,0 +1,74 @@
+module mb_iso_bfm (
+    input  logic clk,
+    input  logic rst_n,
+    input  logic iso_req,
+    input  logic dom_rst_n,
+    output logic iso_ack
+);
+
+  // SETTINGS
+  int unsigned ack_delay = 2;  // cycles from a request edge to the matching acknowledge edge
+  bit          never_ack;  // acknowledge never rises
+
+  // FIGURES
+  int unsigned requests;
+  int unsigned releases;
+  int unsigned reset_cycles;  // domain reset cycles seen in the current isolation
+  int unsigned violations;
+
+  // set_delay(cycles) and set_never_ack(on)
+  task automatic set_delay(input int unsigned cycles);
+    ack_delay = cycles;
+  endtask
+
+  task automatic set_never_ack(input bit on);
+    never_ack = on;
+  endtask
+
+  logic        req_q;
+  int unsigned count_q;
+  logic        pending_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      iso_ack   <= 1'b0;
+      req_q     <= 1'b0;
+      count_q   <= 0;
+      pending_q <= 1'b0;
+    end else begin
+      req_q <= iso_req;
+
+      // acknowledge follows the request after ack_delay cycles
+      if (iso_req !== req_q) begin
+        pending_q <= 1'b1;
+        count_q   <= ack_delay;
+      end else if (pending_q) begin
+        if (count_q <= 1) begin
+          pending_q <= 1'b0;
+          iso_ack   <= (iso_req === 1'b1) && !never_ack;
+        end else begin
+          count_q <= count_q - 1;
+        end
+      end
+      if (ack_delay == 0 && iso_req !== req_q) begin
+        pending_q <= 1'b0;
+        iso_ack   <= (iso_req === 1'b1) && !never_ack;
+      end
+
+      // isolation exit rule
+      if (iso_req === 1'b1 && req_q !== 1'b1) begin
+        requests++;
+        reset_cycles = 0;
+      end
+      if (iso_req === 1'b1 && dom_rst_n === 1'b0) reset_cycles++;
+      if (iso_req === 1'b0 && req_q === 1'b1) begin
+        releases++;
+        if (reset_cycles == 0) begin
+          violations++;
+          $error("iso %m: isolation released without a domain reset");
+        end
+      end
+    end
+  end
+
+endmodule

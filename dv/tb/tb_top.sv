@@ -1,0 +1,380 @@
+module tb_top;
+
+`ifdef MB_TB_BUILD
+  localparam integer BUILD = `MB_TB_BUILD;
+`else
+  localparam integer BUILD = 0;
+`endif
+
+  `include "mb_defs.vh"
+  `include "mb_build.vh"
+
+  localparam int NSCAN = MB_NDOM * MB_NCHAIN;
+`ifdef MB_TB_CHAIN_LEN
+  localparam int CHAIN_LEN = `MB_TB_CHAIN_LEN;
+`else
+  localparam int CHAIN_LEN = 200;
+`endif
+  localparam real CLK_PERIOD_NS = 1000.0 / 96.0;
+  localparam real REF_PERIOD_NS = 1000.0 / 16.0;
+
+  // CLOCKS
+  logic clk_pll;
+  logic clk_osc;
+  logic clk;
+  logic clk_ref;
+  bit   clk_mux_en;  // clk follows fallback_req_o like the chip's glitch-free mux
+  bit   clk_stopped;
+
+  initial begin
+    clk_pll = 1'b0;
+    forever #(CLK_PERIOD_NS / 2.0) clk_pll = ~clk_pll;
+  end
+
+  initial begin
+    clk_ref = 1'b0;
+    #(REF_PERIOD_NS / 4.0);
+    forever #(REF_PERIOD_NS / 2.0) clk_ref = ~clk_ref;
+  end
+
+  assign clk_osc = clk_ref;
+
+  // Switching while both clocks are low keeps the mux free of glitches.
+  wire  fallback_req;
+  logic clk_sel_osc;
+  initial clk_sel_osc = 1'b0;
+  always @(negedge clk_pll) begin
+    if (!clk_osc) clk_sel_osc <= clk_mux_en && (fallback_req !== 1'b0);
+  end
+  assign clk = clk_stopped ? 1'b0 : (clk_sel_osc ? clk_osc : clk_pll);
+
+  // RESETS
+  logic rst_n;
+  logic rst_ret_n;
+  logic post_en;
+
+  // CYCLE COUNT AND WATCHDOG
+  longint unsigned cycle;
+  longint unsigned watchdog_limit;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  initial begin
+    cycle = 0;
+    if (!$value$plusargs("WATCHDOG=%d", watchdog_limit)) watchdog_limit = 400_000;
+    wait (cycle >= watchdog_limit);
+    $display("ERROR: watchdog, test still running after %0d clk cycles", watchdog_limit);
+    $display("TEST FAILED");
+    $fatal(1, "watchdog");
+  end
+
+  // APB
+  wire        psel;
+  wire        penable;
+  wire        pwrite;
+  wire [15:0] paddr;
+  wire [31:0] pwdata;
+  wire [ 3:0] pstrb;
+  wire [ 2:0] pprot;
+  wire        pready;
+  wire        pslverr;
+  wire [31:0] prdata;
+
+  mb_apb_master apb (
+      .pclk   (clk),
+      .presetn(rst_ret_n),
+      .psel   (psel),
+      .penable(penable),
+      .pwrite (pwrite),
+      .paddr  (paddr),
+      .pwdata (pwdata),
+      .pstrb  (pstrb),
+      .pprot  (pprot),
+      .pready (pready),
+      .pslverr(pslverr),
+      .prdata (prdata)
+  );
+
+  // AHB IMAGE MEMORY
+  wire [31:0] haddr;
+  wire [ 1:0] htrans;
+  wire [ 2:0] hburst;
+  wire [ 2:0] hsize;
+  wire        hwrite;
+  wire        hmastlock;
+  wire [ 3:0] hprot;
+  wire [31:0] hwdata;
+  wire        hready;
+  wire        hresp;
+  wire [31:0] hrdata;
+
+  mb_ahb_mem_bfm ahb (
+      .hclk     (clk),
+      .hresetn  (rst_ret_n),
+      .haddr    (haddr),
+      .htrans   (htrans),
+      .hburst   (hburst),
+      .hsize    (hsize),
+      .hwrite   (hwrite),
+      .hprot    (hprot),
+      .hmastlock(hmastlock),
+      .hwdata   (hwdata),
+      .hready   (hready),
+      .hresp    (hresp),
+      .hrdata   (hrdata)
+  );
+
+  // ADC
+  wire [ 2:0] adc_chan;
+  wire        adc_start;
+  wire        adc_done;
+  wire [11:0] adc_data;
+
+  mb_adc_bfm #(
+      .NRAIL(MB_NRAIL)
+  ) adc (
+      .clk  (clk),
+      .rst_n(rst_ret_n),
+      .chan (adc_chan),
+      .start(adc_start),
+      .done (adc_done),
+      .data (adc_data)
+  );
+
+  // MONITORED CLOCKS
+  wire [MB_NCLK-1:0] mclk;
+  wire [MB_NCLK-1:0] mclk_lock;
+
+  // Per-clock commands from the tests, carried out inside each source's scope.
+  typedef enum int {
+    MCLK_START,
+    MCLK_STOP,
+    MCLK_PERIOD,
+    MCLK_LOCK,
+    MCLK_CONFIGURE
+  } mclk_op_t;
+  mclk_op_t    mclk_op      [MB_NCLK];
+  real         mclk_arg     [MB_NCLK] [3];
+  int unsigned mclk_requests[MB_NCLK];
+
+  for (genvar k = 0; k < MB_NCLK; k++) begin : g_mclk
+    mb_clk_src_bfm #(
+        .PERIOD_NS(k == 0 ? CLK_PERIOD_NS : 10.0 * (k + 1)),
+        .IS_PLL   (k < 2)
+    ) src (
+        .clk_o (mclk[k]),
+        .lock_o(mclk_lock[k])
+    );
+
+    initial begin
+      src.configure(k == 0 ? CLK_PERIOD_NS : 10.0 * (k + 1), 20.0, 200.0, k < 2);
+      src.start();
+    end
+
+    always @(mclk_requests[k]) begin
+      case (mclk_op[k])
+        MCLK_START: src.start();
+        MCLK_STOP: src.stop();
+        MCLK_PERIOD: src.set_period(mclk_arg[k][0]);
+        MCLK_LOCK: src.set_lock(mclk_arg[k][0] != 0.0);
+        default: src.configure(mclk_arg[k][0], mclk_arg[k][1], mclk_arg[k][2], k < 2);
+      endcase
+    end
+  end
+
+  // SCAN DOMAINS
+  wire         [    NSCAN-1:0] scan_in;
+  wire         [    NSCAN-1:0] scan_out;
+  wire         [  MB_NDOM-1:0] scan_en;
+  wire         [2*MB_NDOM-1:0] cg_en;
+  wire         [  MB_NDOM-1:0] test_mode;
+  wire         [  MB_NDOM-1:0] iso_req;
+  wire         [  MB_NDOM-1:0] iso_ack;
+  wire         [  MB_NDOM-1:0] clamp;
+  wire         [  MB_NDOM-1:0] dom_rst_n;
+
+  int unsigned                 iso_violations[MB_NDOM];
+
+  for (genvar d = 0; d < MB_NDOM; d++) begin : g_dom
+    always @(posedge clk) iso_violations[d] = iso.violations;
+
+    mb_iso_bfm iso (
+        .clk      (clk),
+        .rst_n    (rst_ret_n),
+        .iso_req  (iso_req[d]),
+        .dom_rst_n(dom_rst_n[d]),
+        .iso_ack  (iso_ack[d])
+    );
+
+`ifndef MB_TB_PLAIN_CHAINS
+    mb_cut_domain #(
+        .NCHAIN   (MB_NCHAIN),
+        .CHAIN_LEN(CHAIN_LEN)
+    ) cut (
+        .clk      (clk),
+        .rst_n    (dom_rst_n[d]),
+        .test_mode(test_mode[d]),
+        .cg_en    (cg_en[2*d+:2]),
+        .scan_en  (scan_en[d]),
+        .scan_in  (scan_in[d*MB_NCHAIN+:MB_NCHAIN]),
+        .scan_out (scan_out[d*MB_NCHAIN+:MB_NCHAIN])
+    );
+`else
+    // Plain chains: shift when enabled, and on capture each flop takes the
+    // XOR of itself and its neighbour so that captures change the signature.
+    logic [CHAIN_LEN-1:0] chain[MB_NCHAIN];
+    for (genvar c = 0; c < MB_NCHAIN; c++) begin : g_chain
+      wire half_en = cg_en[2*d+(c>=MB_NCHAIN/2)];
+      always @(posedge clk or negedge dom_rst_n[d]) begin
+        if (!dom_rst_n[d]) begin
+          chain[c] <= '0;
+        end else if (test_mode[d] && half_en) begin
+          if (scan_en[d]) chain[c] <= {chain[c][CHAIN_LEN-2:0], scan_in[d*MB_NCHAIN+c]};
+          else chain[c] <= chain[c] ^ {chain[c][CHAIN_LEN-2:0], chain[c][CHAIN_LEN-1]};
+        end
+      end
+      assign scan_out[d*MB_NCHAIN+c] = chain[c][CHAIN_LEN-1];
+    end
+`endif
+  end
+
+  // MEMORIES
+  logic [   MB_NMEM-1:0] fn_valid;
+  wire  [   MB_NMEM-1:0] fn_ready;
+  logic [   MB_NMEM-1:0] fn_we;
+  logic [MB_NMEM*12-1:0] fn_addr;
+  logic [MB_NMEM*64-1:0] fn_wdata;
+  logic [MB_NMEM*64-1:0] fn_wmask;
+  wire  [   MB_NMEM-1:0] fn_rvalid;
+  wire  [MB_NMEM*64-1:0] fn_rdata;
+  wire  [   MB_NMEM-1:0] ram_cs;
+  wire  [   MB_NMEM-1:0] ram_we;
+  wire  [MB_NMEM*12-1:0] ram_addr;
+  wire  [MB_NMEM*64-1:0] ram_wdata;
+  wire  [MB_NMEM*64-1:0] ram_wmask;
+  wire  [MB_NMEM*64-1:0] ram_rdata;
+
+  for (genvar m = 0; m < MB_NMEM; m++) begin : g_mem
+    mb_sram_bfm sram (
+        .clk  (clk),
+        .cs   (ram_cs[m]),
+        .we   (ram_we[m]),
+        .addr (ram_addr[12*m+:12]),
+        .wdata(ram_wdata[64*m+:64]),
+        .wmask(ram_wmask[64*m+:64]),
+        .rdata(ram_rdata[64*m+:64])
+    );
+
+    initial begin
+      @(posedge rst_ret_n);
+      sram.set_checks(1'b1);
+    end
+  end
+
+  // RADAR WINDOW AND STATUS OUTPUTS
+  logic rts_win;
+  wire  rts_busy;
+  wire  post_done;
+  wire  post_pass;
+  wire  clk_degraded;
+  wire  err_n;
+  wire  irq;
+
+  // DEVICE UNDER TEST
+  mb_top #(
+      .BUILD(BUILD)
+  ) dut (
+      .clk           (clk),
+      .clk_ref       (clk_ref),
+      .rst_n         (rst_n),
+      .rst_ret_n     (rst_ret_n),
+      .post_en_i     (post_en),
+      .psel_i        (psel),
+      .penable_i     (penable),
+      .pwrite_i      (pwrite),
+      .paddr_i       (paddr),
+      .pwdata_i      (pwdata),
+      .pstrb_i       (pstrb),
+      .pprot_i       (pprot),
+      .pready_o      (pready),
+      .pslverr_o     (pslverr),
+      .prdata_o      (prdata),
+      .haddr_o       (haddr),
+      .htrans_o      (htrans),
+      .hburst_o      (hburst),
+      .hsize_o       (hsize),
+      .hwrite_o      (hwrite),
+      .hmastlock_o   (hmastlock),
+      .hprot_o       (hprot),
+      .hwdata_o      (hwdata),
+      .hready_i      (hready),
+      .hresp_i       (hresp),
+      .hrdata_i      (hrdata),
+      .adc_chan_o    (adc_chan),
+      .adc_start_o   (adc_start),
+      .adc_done_i    (adc_done),
+      .adc_data_i    (adc_data),
+      .mclk_i        (mclk),
+      .mclk_lock_i   (mclk_lock),
+      .fallback_req_o(fallback_req),
+      .scan_in_o     (scan_in),
+      .scan_out_i    (scan_out),
+      .scan_en_o     (scan_en),
+      .cg_en_o       (cg_en),
+      .test_mode_o   (test_mode),
+      .iso_req_o     (iso_req),
+      .iso_ack_i     (iso_ack),
+      .clamp_o       (clamp),
+      .dom_rst_n_o   (dom_rst_n),
+      .fn_valid_i    (fn_valid),
+      .fn_ready_o    (fn_ready),
+      .fn_we_i       (fn_we),
+      .fn_addr_i     (fn_addr),
+      .fn_wdata_i    (fn_wdata),
+      .fn_wmask_i    (fn_wmask),
+      .fn_rvalid_o   (fn_rvalid),
+      .fn_rdata_o    (fn_rdata),
+      .ram_cs_o      (ram_cs),
+      .ram_we_o      (ram_we),
+      .ram_addr_o    (ram_addr),
+      .ram_wdata_o   (ram_wdata),
+      .ram_wmask_o   (ram_wmask),
+      .ram_rdata_i   (ram_rdata),
+      .rts_win_i     (rts_win),
+      .rts_busy_o    (rts_busy),
+      .post_done_o   (post_done),
+      .post_pass_o   (post_pass),
+      .clk_degraded_o(clk_degraded),
+      .err_n_o       (err_n),
+      .irq_o         (irq)
+  );
+
+  // TRANSACTION-LEVEL MODEL
+  mb_tlm_pkg::mb_tlm tlm;
+
+  // TEST LIBRARY
+  `include "tb_util.svh"
+  `include "tb_tests.svh"
+
+  // MAIN
+  initial begin
+    string name;
+    rst_n       = 1'b0;
+    rst_ret_n   = 1'b0;
+    post_en     = 1'b0;
+    rts_win     = 1'b0;
+    fn_valid    = '0;
+    fn_we       = '0;
+    fn_addr     = '0;
+    fn_wdata    = '0;
+    fn_wmask    = '0;
+    clk_mux_en  = 1'b0;
+    clk_stopped = 1'b0;
+    tlm         = new(BUILD);
+    if (!$value$plusargs("TEST=%s", name)) name = "smoke";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    $display("tb: test %s, build %0d, seed %0d", name, BUILD, seed);
+    run_test(name);
+    finish_test();
+  end
+
+endmodule
