@@ -20,4 +20,15 @@ rtl/units/mb_clk_mon.v
 rtl/units/mb_clk_core.v
 rtl/units/mb_clk_regs.v
 rtl/units/mb_clk.v
+rtl/units/mb_col.v
+rtl/units/mb_col_log.v
+rtl/units/mb_mbist_pwr.v
+rtl/units/mb_mbist_lane.v
+rtl/units/mb_mbist.v
+rtl/units/mb_pm_lane.v
+rtl/units/mb_pm.v
+rtl/units/mb_lbist_iso.v
+rtl/units/mb_lbist_regs.v
+rtl/units/mb_lbist.v
+rtl/units/mb_rts.v
 rtl/mb_top.v

@@ -494,77 +494,112 @@ module mb_top (
 
   assign err_n_o = flt_err_n & ~clk_fatal_ref;
 
-  // MEMORY TEST AND COLLARS (mb_mbist, mb_col, not yet instantiated)
-  assign eng_busy[MB_ENG_MBIST] = 1'b0;
-  assign eng_done[MB_ENG_MBIST] = 1'b0;
-  assign eng_result[MB_ENG_MBIST*RES_W+:RES_W] = {RES_W{1'b0}};
-  assign flt_evt[MB_SRC_MEM] = 1'b0;
-  assign flt_cause[MB_SRC_MEM] = 1'b0;
-  assign flt_code[MB_SRC_MEM*8+:8] = 8'd0;
-  assign flt_item[MB_SRC_MEM*8+:8] = 8'd0;
-  assign flt_evt[MB_SRC_MEM_CFG] = 1'b0;
-  assign flt_cause[MB_SRC_MEM_CFG] = 1'b0;
-  assign flt_code[MB_SRC_MEM_CFG*8+:8] = 8'd0;
-  assign flt_item[MB_SRC_MEM_CFG*8+:8] = 8'd0;
-  assign rb_rdata[MB_WIN_MBIST*32+:32] = 32'd0;
-  assign rb_err[MB_WIN_MBIST] = 1'b0;
-  assign fn_ready_o = {MB_NMEM{1'b0}};
-  assign fn_rvalid_o = {MB_NMEM{1'b0}};
-  assign fn_rdata_o = {MB_NMEM * MB_MEM_DW{1'b0}};
-  assign ram_cs_o = {MB_NMEM{1'b0}};
-  assign ram_we_o = {MB_NMEM{1'b0}};
-  assign ram_addr_o = {MB_NMEM * MB_MEM_AW{1'b0}};
-  assign ram_wdata_o = {MB_NMEM * MB_MEM_DW{1'b0}};
-  assign ram_wmask_o = {MB_NMEM * MB_MEM_DW{1'b0}};
-  wire unused_mbist = ^{
-    eng_start[MB_ENG_MBIST],
-    eng_mode[MB_ENG_MBIST*MB_MODE_W+:MB_MODE_W],
-    eng_abort[MB_ENG_MBIST],
-    rb_sel[MB_WIN_MBIST],
-    fn_valid_i,
-    fn_we_i,
-    fn_addr_i,
-    fn_wdata_i,
-    fn_wmask_i,
-    ram_rdata_i
-  };
+  // MEMORY TEST AND COLLARS
+  wire [          3:0] slice_mem;
+  wire [         12:0] slice_words;
+  wire [MB_MEM_AW-1:0] slice_addr;
+  wire [MB_MEM_AW-1:0] slice_next_addr;
 
-  // LOGIC TEST AND PATTERN SOURCE (mb_lbist, mb_pm, not yet instantiated)
-  assign eng_busy[MB_ENG_LBIST] = 1'b0;
-  assign eng_done[MB_ENG_LBIST] = 1'b0;
-  assign eng_result[MB_ENG_LBIST*RES_W+:RES_W] = {RES_W{1'b0}};
-  assign flt_evt[MB_SRC_LOGIC] = 1'b0;
-  assign flt_cause[MB_SRC_LOGIC] = 1'b0;
-  assign flt_code[MB_SRC_LOGIC*8+:8] = 8'd0;
-  assign flt_item[MB_SRC_LOGIC*8+:8] = 8'd0;
-  assign flt_evt[MB_SRC_LOGIC_CFG] = 1'b0;
-  assign flt_cause[MB_SRC_LOGIC_CFG] = 1'b0;
-  assign flt_code[MB_SRC_LOGIC_CFG*8+:8] = 8'd0;
-  assign flt_item[MB_SRC_LOGIC_CFG*8+:8] = 8'd0;
-  assign flt_evt[MB_SRC_SELFCHK] = 1'b0;
-  assign flt_cause[MB_SRC_SELFCHK] = 1'b0;
-  assign flt_code[MB_SRC_SELFCHK*8+:8] = 8'd0;
-  assign flt_item[MB_SRC_SELFCHK*8+:8] = 8'd0;
-  assign rb_rdata[MB_WIN_LBIST*32+:32] = 32'd0;
-  assign rb_err[MB_WIN_LBIST] = 1'b0;
-  assign rb_rdata[MB_WIN_PM*32+:32] = 32'd0;
-  assign rb_err[MB_WIN_PM] = 1'b0;
-  assign scan_in_o = {NSCAN{1'b0}};
-  assign scan_en_o = {MB_NDOM{1'b0}};
-  assign cg_en_o = {2 * MB_NDOM{1'b0}};
-  assign test_mode_o = {MB_NDOM{1'b0}};
-  assign iso_req_o = {MB_NDOM{1'b0}};
-  assign clamp_o = {MB_NDOM{1'b0}};
-  assign dom_rst_n_o = {MB_NDOM{1'b1}};
-  wire unused_lbist = ^{
-    eng_start[MB_ENG_LBIST],
-    eng_mode[MB_ENG_LBIST*MB_MODE_W+:MB_MODE_W],
-    eng_abort[MB_ENG_LBIST],
-    rb_sel[MB_WIN_LBIST],
-    rb_sel[MB_WIN_PM],
-    scan_out_i,
-    iso_ack_i
-  };
+  mb_mbist #(
+      .NMEM      (MB_NMEM),
+      .NGRP      (MB_NGRP),
+      .HAS_TRANSP(MB_HAS_TRANSP),
+      .MEM_AW    (MB_MEM_AW),
+      .MEM_DW    (MB_MEM_DW),
+      .MEM_CW    (MB_MEM_CW)
+  ) u_mbist (
+      .clk              (clk),
+      .rst_clk_n        (rst_clk_n),
+      .rst_ret_clk_n    (rst_ret_clk_n),
+      .frz              (frz),
+      .rb_sel_i         (rb_sel[MB_WIN_MBIST]),
+      .rb_addr_i        (rb_addr),
+      .rb_wdata_i       (rb_wdata),
+      .rb_wr_i          (rb_wr),
+      .rb_rd_i          (rb_rd),
+      .rb_rdata_o       (rb_rdata[MB_WIN_MBIST*32+:32]),
+      .rb_err_o         (rb_err[MB_WIN_MBIST]),
+      .start_i          (eng_start[MB_ENG_MBIST]),
+      .mode_i           (eng_mode[MB_ENG_MBIST*MB_MODE_W+:MB_MODE_W]),
+      .abort_i          (eng_abort[MB_ENG_MBIST]),
+      .busy_o           (eng_busy[MB_ENG_MBIST]),
+      .done_o           (eng_done[MB_ENG_MBIST]),
+      .result_o         (eng_result[MB_ENG_MBIST*RES_W+:RES_W]),
+      .slice_mem_i      (slice_mem),
+      .slice_words_i    (slice_words),
+      .slice_addr_i     (slice_addr),
+      .slice_next_addr_o(slice_next_addr),
+      .mem_flt_evt_o    (flt_evt[MB_SRC_MEM]),
+      .mem_flt_cause_o  (flt_cause[MB_SRC_MEM]),
+      .mem_flt_code_o   (flt_code[MB_SRC_MEM*8+:8]),
+      .mem_flt_item_o   (flt_item[MB_SRC_MEM*8+:8]),
+      .cfg_flt_evt_o    (flt_evt[MB_SRC_MEM_CFG]),
+      .cfg_flt_cause_o  (flt_cause[MB_SRC_MEM_CFG]),
+      .cfg_flt_code_o   (flt_code[MB_SRC_MEM_CFG*8+:8]),
+      .cfg_flt_item_o   (flt_item[MB_SRC_MEM_CFG*8+:8]),
+      .fn_valid_i       (fn_valid_i),
+      .fn_ready_o       (fn_ready_o),
+      .fn_we_i          (fn_we_i),
+      .fn_addr_i        (fn_addr_i),
+      .fn_wdata_i       (fn_wdata_i),
+      .fn_wmask_i       (fn_wmask_i),
+      .fn_rvalid_o      (fn_rvalid_o),
+      .fn_rdata_o       (fn_rdata_o),
+      .ram_cs_o         (ram_cs_o),
+      .ram_we_o         (ram_we_o),
+      .ram_addr_o       (ram_addr_o),
+      .ram_wdata_o      (ram_wdata_o),
+      .ram_wmask_o      (ram_wmask_o),
+      .ram_rdata_i      (ram_rdata_i)
+  );
+
+  // LOGIC TEST AND PATTERN SOURCE
+  wire [           1:0] slice_dom;
+  wire [           1:0] slice_seg;
+  wire [           3:0] svc_mask;
+  wire [10*MB_NDOM-1:0] lane_state;
+
+  mb_lbist #(
+      .NDOM  (MB_NDOM),
+      .NCHAIN(MB_NCHAIN)
+  ) u_lbist (
+      .clk          (clk),
+      .rst_clk_n    (rst_clk_n),
+      .rst_ret_clk_n(rst_ret_clk_n),
+      .frz          (frz),
+      .rb_sel_i     ({rb_sel[MB_WIN_PM], rb_sel[MB_WIN_LBIST]}),
+      .rb_addr_i    (rb_addr),
+      .rb_wdata_i   (rb_wdata),
+      .rb_wr_i      (rb_wr),
+      .rb_rd_i      (rb_rd),
+      .lb_rb_rdata_o(rb_rdata[MB_WIN_LBIST*32+:32]),
+      .lb_rb_err_o  (rb_err[MB_WIN_LBIST]),
+      .pm_rb_rdata_o(rb_rdata[MB_WIN_PM*32+:32]),
+      .pm_rb_err_o  (rb_err[MB_WIN_PM]),
+      .start_i      (eng_start[MB_ENG_LBIST]),
+      .mode_i       (eng_mode[MB_ENG_LBIST*MB_MODE_W+:MB_MODE_W]),
+      .abort_i      (eng_abort[MB_ENG_LBIST]),
+      .busy_o       (eng_busy[MB_ENG_LBIST]),
+      .done_o       (eng_done[MB_ENG_LBIST]),
+      .result_o     (eng_result[MB_ENG_LBIST*RES_W+:RES_W]),
+      .slice_dom_i  (slice_dom),
+      .slice_seg_i  (slice_seg),
+      .lane_state_o (lane_state),
+      .svc_mask_o   (svc_mask),
+      .flt_evt_o    (flt_evt[MB_SRC_LOGIC+:3]),
+      .flt_cause_o  (flt_cause[MB_SRC_LOGIC+:3]),
+      .flt_code_o   (flt_code[MB_SRC_LOGIC*8+:24]),
+      .flt_item_o   (flt_item[MB_SRC_LOGIC*8+:24]),
+      .scan_in_o    (scan_in_o),
+      .scan_out_i   (scan_out_i),
+      .scan_en_o    (scan_en_o),
+      .cg_en_o      (cg_en_o),
+      .test_mode_o  (test_mode_o),
+      .iso_req_o    (iso_req_o),
+      .iso_ack_i    (iso_ack_i),
+      .clamp_o      (clamp_o),
+      .dom_rst_n_o  (dom_rst_n_o)
+  );
 
   // IMAGE CHECK
   mb_crc u_crc (
@@ -601,17 +636,74 @@ module mb_top (
       .hrdata_i   (hrdata_i)
   );
 
-  // RUN-TIME SCHEDULER (mb_rts, large build only, not yet instantiated)
-  assign rts_req = 1'b0;
-  assign rts_eng = 1'b0;
-  assign rts_mode = 6'd0;
-  assign flt_evt[MB_SRC_RTS_PERIOD] = 1'b0;
-  assign flt_cause[MB_SRC_RTS_PERIOD] = 1'b0;
-  assign flt_code[MB_SRC_RTS_PERIOD*8+:8] = 8'd0;
-  assign flt_item[MB_SRC_RTS_PERIOD*8+:8] = 8'd0;
-  assign rb_rdata[MB_WIN_RTS*32+:32] = 32'd0;
-  assign rb_err[MB_WIN_RTS] = 1'b0;
-  assign rts_busy_o = 1'b0;
-  wire unused_rts = ^{rb_sel[MB_WIN_RTS], sched_en, rts_gnt, rts_done, rts_result, rts_win_i};
+  // RUN-TIME SCHEDULER (large build only)
+  generate
+    if (MB_HAS_RTS != 0) begin : g_rts
+      mb_rts #(
+          .NDOM  (MB_NDOM),
+          .NMEM  (MB_NMEM),
+          .MEM_AW(MB_MEM_AW)
+      ) u_rts (
+          .clk              (clk),
+          .rst_clk_n        (rst_clk_n),
+          .frz              (frz),
+          .rb_sel_i         (rb_sel[MB_WIN_RTS]),
+          .rb_addr_i        (rb_addr),
+          .rb_wdata_i       (rb_wdata),
+          .rb_wr_i          (rb_wr),
+          .rb_rd_i          (rb_rd),
+          .rb_rdata_o       (rb_rdata[MB_WIN_RTS*32+:32]),
+          .rb_err_o         (rb_err[MB_WIN_RTS]),
+          .rts_win_i        (rts_win_i),
+          .rts_busy_o       (rts_busy_o),
+          .sched_en_i       (sched_en),
+          .rts_req_o        (rts_req),
+          .rts_eng_o        (rts_eng),
+          .rts_mode_o       (rts_mode),
+          .rts_gnt_i        (rts_gnt),
+          .rts_done_i       (rts_done),
+          .rts_result_i     (rts_result),
+          .slice_dom_o      (slice_dom),
+          .slice_seg_o      (slice_seg),
+          .svc_mask_i       (svc_mask),
+          .lane_state_i     (lane_state),
+          .slice_mem_o      (slice_mem),
+          .slice_words_o    (slice_words),
+          .slice_addr_o     (slice_addr),
+          .slice_next_addr_i(slice_next_addr),
+          .flt_evt_o        (flt_evt[MB_SRC_RTS_PERIOD]),
+          .flt_cause_o      (flt_cause[MB_SRC_RTS_PERIOD]),
+          .flt_code_o       (flt_code[MB_SRC_RTS_PERIOD*8+:8]),
+          .flt_item_o       (flt_item[MB_SRC_RTS_PERIOD*8+:8])
+      );
+    end else begin : g_no_rts
+      assign rts_req = 1'b0;
+      assign rts_eng = 1'b0;
+      assign rts_mode = 6'd0;
+      assign flt_evt[MB_SRC_RTS_PERIOD] = 1'b0;
+      assign flt_cause[MB_SRC_RTS_PERIOD] = 1'b0;
+      assign flt_code[MB_SRC_RTS_PERIOD*8+:8] = 8'd0;
+      assign flt_item[MB_SRC_RTS_PERIOD*8+:8] = 8'd0;
+      assign rb_rdata[MB_WIN_RTS*32+:32] = 32'd0;
+      assign rb_err[MB_WIN_RTS] = 1'b0;
+      assign rts_busy_o = 1'b0;
+      assign slice_dom = 2'd0;
+      assign slice_seg = 2'd0;
+      assign slice_mem = 4'd0;
+      assign slice_words = 13'd0;
+      assign slice_addr = {MB_MEM_AW{1'b0}};
+      wire unused_rts = ^{
+        rb_sel[MB_WIN_RTS],
+        sched_en,
+        rts_gnt,
+        rts_done,
+        rts_result,
+        rts_win_i,
+        slice_next_addr,
+        svc_mask,
+        lane_state
+      };
+    end
+  endgenerate
 
 endmodule
