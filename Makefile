@@ -30,6 +30,8 @@ lint:
 	    || { cat $(BUILD)/lint/slang.b$$b.log; exit 1; }; \
 	  if grep -q 'warning' $(BUILD)/lint/slang.b$$b.log; then cat $(BUILD)/lint/slang.b$$b.log; exit 1; fi; \
 	done
+	@echo "register header"
+	@$(CC) -std=c99 -Wall -Werror -fsyntax-only sw/check_regs.c
 
 # STRUCTURE
 elab:
@@ -44,17 +46,24 @@ test:
 	@SIM_CMD='$(call sim_cmd,-f $(RTL_LIST) -f $(TB_LIST),tb_top)' SIM_SEED_FMT='$(call sim_seed_arg,%s)' \
 	  scripts/regress.sh $(TEST_LIST) $(KNOWN_FAIL)
 
-# UNIT TESTBENCHES (name:top:build)
-UNIT_RUNS := mbist:tb_mbist:0 mbist:tb_mbist:1
+# UNIT TESTBENCHES (name:top:build[:plusargs separated by commas])
+LBIST_CASES := dv/tests/cases/lbist
+UNIT_RUNS := mbist:tb_mbist:0 mbist:tb_mbist:1 lbist:tb_lbist:0 lbist:tb_lbist:1 \
+  lbist:tb_lbist:0:+case=$(LBIST_CASES)/short_l16.txt \
+  lbist:tb_lbist:0:+case=$(LBIST_CASES)/reset_l16.txt \
+  lbist:tb_lbist:1:+case=$(LBIST_CASES)/short_small_l32.txt \
+  lbist:tb_lbist:0:+case=$(LBIST_CASES)/short_l16_prod_lo3_sa1.txt,+inject_prod_lo3_sa1
 
 unit:
 	@mkdir -p $(BUILD)/unit
-	@for run in $(UNIT_RUNS); do \
+	@n=0; for run in $(UNIT_RUNS); do \
+	  n=$$((n + 1)); \
 	  set -- $$(echo $$run | tr ':' ' '); \
-	  log=$(BUILD)/unit/$$1.b$$3.log; \
-	  $(call sim_cmd,-f dv/unit/$$1/files.f,$$2) $(call sim_param_arg,BUILD=$$3) $(call sim_seed_arg,1) > $$log 2>&1; \
-	  if [ $$? -eq 0 ] && grep -q "^PASS $$2" $$log; then echo "PASS       $$2 build $$3"; \
-	  else echo "FAIL       $$2 build $$3 (see $$log)"; exit 1; fi; \
+	  log=$(BUILD)/unit/$$1.$$n.log; \
+	  $(call sim_cmd,-f dv/unit/$$1/files.f,$$2) $(call sim_param_arg,BUILD=$$3) $(call sim_seed_arg,1) \
+	    $$(echo "$${4:-}" | tr ',' ' ') > $$log 2>&1; \
+	  if [ $$? -eq 0 ] && grep -q -E "^(PASS $$2|$$2: PASS)" $$log; then echo "PASS       $$2 build $$3 $${4:-}"; \
+	  else echo "FAIL       $$2 build $$3 $${4:-} (see $$log)"; exit 1; fi; \
 	done
 
 # MUTANTS

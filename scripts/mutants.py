@@ -180,7 +180,7 @@ def run_one(sim, seed_fmt, work, spec, timeout):
         # A unit testbench: unit/NAME:BUILD, run by the command in UNIT_CMD.
         name, build_no = (spec[5:].split(":") + ["0"])[:2]
         command = os.environ["UNIT_CMD"].format(name=name, build=build_no)
-        start_mark, fail_mark = "TEST ", "FAIL tb_"
+        start_mark, fail_mark = None, "FAIL"
     else:
         test, build_no, seed = (spec.split(":") + ["0", "1"])[:3]
         command = "%s +define+MB_TB_BUILD=%s %s +TEST=%s" % (sim, build_no, seed_fmt % seed, test)
@@ -197,7 +197,10 @@ def run_one(sim, seed_fmt, work, spec, timeout):
         handle.write(log)
     # A kill is the testbench's own verdict: a failed check, an assertion or
     # its cycle watchdog. A build error or a wall-clock timeout is none.
-    started = start_mark in log
+    if start_mark is None:
+        started = status is not None and "poppy: error" not in log
+    else:
+        started = start_mark in log
     if started and (fail_mark in log or status not in (0, None)):
         return "killed"
     if started and status == 0:
