@@ -1,0 +1,167 @@
+Formal proofs
+=============
+
+We prove with SymbiYosys the properties of the control units that
+simulation misses most easily: exclusive ownership of the engines, the
+order of the stage records, the timing of the safety error, the failure
+log and the order of freeze and reset. Each proof has a wrapper module in
+``formal/`` that instantiates the unit, drives its inputs freely and checks
+the properties, and a ``.sby`` file that lists the sources and the
+engine. ``make formal`` runs every proof and fails on any proof that fails,
+is undecided or does not run.
+
+How the wrappers are built
+--------------------------
+
+The inputs of a wrapper are free in every cycle. Only what the
+specification asks of the environment is built into the stimulus, never
+stated as an assumption about the unit:
+
+- ``rst_n`` stays low for at least four cycles once it falls, and the
+  freeze and internal resets come from a real mb_rst_ctrl.
+- A unit in reset raises no event, key request or bus access.
+- An engine is busy from the cycle after its start up to its ``done``, and
+  answers an abort within 1,024 cycles in ``seq_arb`` and within 6 cycles
+  in ``seq_walk``. The ``release`` task of ``seq_arb`` has engines that
+  may never answer.
+
+Each property is written twice in its wrapper. Under ``FORMAL`` it is an
+immediate assertion on history flops, which is the form the proof tools
+take. Otherwise the same rule is a concurrent assertion, and the wrapper
+becomes a testbench with random inputs. ``make formal-sim`` runs all five wrappers
+that way in the simulator, 20,000 cycles for mb_rst_ctrl and 200,000 for
+the others. Assertions named ``h_*`` are helpers. They hold on their own
+and make the properties inductive.
+
+Proofs
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 44 20 22
+
+   * - Proof
+     - Properties
+     - Size
+     - Engine and depth
+   * - ``rst_ctrl``
+     - The internal reset asserts only after two cycles of freeze, is
+       always covered by the freeze, and is released one cycle before
+       the freeze falls. It follows a fall of ``rst_n`` within 6 cycles.
+     - As built
+     - ``abc pdr``, unbounded
+   * - ``flt``
+     - ``STATUS`` reads match a model of the register rules, including the
+       ignored write-one-to-clear while the cause is high.
+       ``err_n_o`` is low two cycles after a fatal event outside the
+       freeze, never rises while a fatal status bit is set, and stays low
+       for at least ``MIN_ACT`` cycles outside the freeze (at least one).
+     - As built, with mb_rst_ctrl
+     - ``smtbmc`` with Yices, k-induction of depth 12, unbounded
+   * - ``col_log``
+     - ``COUNT`` and ``OVERFLOW`` match a model that places the events of a
+       cycle lowest lane first. Every entry reads back as the event placed
+       there, and each entry raises one fault event in log order with its
+       memory number.
+     - 4 lanes, 16 entries, 8-bit entries, 6-bit overflow count
+     - ``abc pdr``, unbounded
+   * - ``seq_arb`` (task ``owner``)
+     - An owned engine never passes to another owner. An engine is
+       started only while unowned and idle, with its owner in the mode
+       word. While a POST is active every owned engine belongs to it. A
+       slice is granted only on an unowned engine outside a POST, and
+       ``rts_gnt`` comes with its start. A software request or keyed POST
+       is granted or refused in the next cycle.
+     - As built, with a free stage walk
+     - ``abc pdr``, unbounded
+   * - ``seq_arb`` (task ``release``)
+     - As ``owner`` without the idle start, and an engine whose abort is
+       held is released after at most 1,024 cycles, with engines that
+       never answer.
+     - As built, with a free stage walk
+     - ``abc pdr``, unbounded
+   * - ``seq_walk`` (task ``bmc``)
+     - Every record is the stage due next, so each stage records exactly
+       once per POST and IMG never before LOGIC. ``post_end`` comes with
+       the IMG record, a POST begins only after the previous one ended,
+       and the IMG result enters the pending slot exactly once and before
+       its record.
+     - As built, whole mb_seq
+     - ``smtbmc`` with Yices, bounded to 40 cycles
+   * - ``seq_walk`` (task ``cover``)
+     - Reaches a passing POST (12 cycles), IMG waiting for LOGIC, a
+       watchdog record and a stopped POST that still ends with IMG.
+     - As built, whole mb_seq
+     - ``smtbmc`` with Yices, 40 cycles
+
+In ``seq_arb`` the stage walk is replaced by a free one that starts only
+unowned engines while its POST is active and not frozen, aborts only its
+own engines and may end at any cycle. This covers every walk that mb_seq
+can make and keeps the watchdog counters out of the proof. The real walk
+is in ``seq_walk``.
+
+The ``seq_walk`` proof is bounded because the watchdogs are 24-bit
+counters. A passing POST takes 12 cycles with engines that answer at
+once, so 40 cycles hold about three POSTs with resets, stops and
+watchdog expiries between them. A watchdog limit can be written small
+through the register bus, so expiries are reached. Longer engine runs
+are not covered by the bound.
+
+Results
+-------
+
+These are the results of ``make formal`` on the current RTL, which takes
+about two minutes in all.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Run
+     - Result
+     - Time
+   * - ``rst_ctrl``
+     - Pass
+     - 1 s
+   * - ``flt``
+     - Pass
+     - 1 s
+   * - ``col_log``
+     - Pass
+     - 18 s
+   * - ``seq_arb`` ``owner``
+     - Pass
+     - 7 s
+   * - ``seq_arb`` ``release``
+     - Pass
+     - 2 s
+   * - ``seq_walk`` ``bmc``
+     - Pass, 40 cycles
+     - 83 s
+   * - ``seq_walk`` ``cover``
+     - All four reached
+     - 6 s
+
+``make formal-sim`` passes for all five wrappers in about two seconds.
+
+Limits
+------
+
+- With an engine that does not answer an abort, the arbiter releases it
+  after 1,024 cycles as specified and may start it again while it is
+  still busy. The ``release`` task therefore leaves out the idle-start
+  property, which fails there after 1,034 cycles.
+- A slice request waits while its engine is owned, as specified, so the
+  proofs bound the answer to software requests and keyed POSTs only.
+- The proofs run on single units. Ownership between mb_rts and the
+  engines, and the engines' own answers to an abort, are not proved.
+- mb_col_log is proved with narrow entries. The placement and counting
+  logic does not depend on the entry width, but the full 87-bit entry is
+  not in the proof.
+- The order of the events of one cycle in the failure log is not stated
+  in the specification. The proof takes the lowest lane first, as the
+  log does.
+- The proofs work on clock cycles. That no retained flop sees an edge of
+  ``rst_n`` follows from the internal reset being a ``clk`` flop with the
+  power-on reset as its only asynchronous input, which the proof does not
+  check.

@@ -1,0 +1,54 @@
+FORMAL_DIR ?= $(BUILD)/formal
+SBY ?= sby
+FORMAL_RUNS ?= rst_ctrl flt col_log seq_arb:owner seq_arb:release seq_walk:bmc seq_walk:cover
+
+.PHONY: formal
+
+# PROOFS
+# SymbiYosys exits with 0 only on a pass, so a failed, undecided or broken
+# proof all count as failures. Every run goes ahead before the verdict.
+formal:
+	@set -u; mkdir -p $(FORMAL_DIR); fail=0; \
+	for run in $(FORMAL_RUNS); do \
+	  file=$${run%%:*}; task=; \
+	  case "$$run" in *:*) task=$${run#*:} ;; esac; \
+	  name=$$file$${task:+_$$task}; \
+	  start=$$(date +%s); \
+	  $(SBY) -f formal/$$file.sby $$task -d $(FORMAL_DIR)/$$name > $(FORMAL_DIR)/$$name.log 2>&1; \
+	  status=$$?; took=$$(( $$(date +%s) - start )); \
+	  verdict=$$(grep -o 'DONE ([A-Z]*' $(FORMAL_DIR)/$$name.log | tail -n 1 | cut -c7-); \
+	  if [ $$status -eq 0 ] && [ "$$verdict" = PASS ]; then \
+	    printf '%-8s %-20s %5ss\n' PASS $$name $$took; \
+	  else \
+	    printf '%-8s %-20s %5ss  exit %s, see %s\n' $${verdict:-ERROR} $$name $$took $$status $(FORMAL_DIR)/$$name.log; \
+	    grep -E 'failed (assertion|cover)|Unreached cover|ERROR' $(FORMAL_DIR)/$$name.log | head -n 5; \
+	    fail=$$((fail + 1)); \
+	  fi; \
+	done; \
+	if [ $$fail -ne 0 ]; then echo "formal: $$fail of $(words $(FORMAL_RUNS)) runs did not pass"; exit 1; fi; \
+	echo "formal: $(words $(FORMAL_RUNS)) runs passed"
+
+# SAME PROPERTIES IN SIMULATION
+# Each wrapper also runs as its own testbench with random inputs and checks
+# the concurrent form of its properties. Its files are those of its proof.
+FORMAL_SIMS ?= rst_ctrl flt col_log seq_arb seq_walk
+FORMAL_SIM_SEED ?= 1
+
+.PHONY: formal-sim
+
+formal-sim:
+	@set -u; mkdir -p $(FORMAL_DIR); fail=0; \
+	for proof in $(FORMAL_SIMS); do \
+	  files=$$(awk '/^\[files\]/ { on = 1; next } /^\[/ { on = 0 } on && /\.s?v$$/' formal/$$proof.sby); \
+	  start=$$(date +%s); \
+	  $(call sim_cmd,+incdir+rtl/include $$files,mb_fv_$$proof) $(call sim_seed_arg,$(FORMAL_SIM_SEED)) \
+	    > $(FORMAL_DIR)/sim_$$proof.log 2>&1; \
+	  status=$$?; took=$$(( $$(date +%s) - start )); \
+	  if [ $$status -eq 0 ] && grep -q '^TEST PASSED' $(FORMAL_DIR)/sim_$$proof.log; then \
+	    printf '%-8s %-20s %5ss\n' PASS $$proof $$took; \
+	  else \
+	    printf '%-8s %-20s %5ss  see %s\n' FAIL $$proof $$took $(FORMAL_DIR)/sim_$$proof.log; \
+	    fail=$$((fail + 1)); \
+	  fi; \
+	done; \
+	if [ $$fail -ne 0 ]; then echo "formal-sim: $$fail wrappers failed"; exit 1; fi
