@@ -5,6 +5,8 @@ PYTHON ?= python3
 export BUILD
 
 include tools/flow.mk
+include formal/formal.mk
+include dv/coverage/coverage.mk
 
 RTL_LIST := rtl/mb_large.f
 TB_LIST := dv/tb/tb.f -f dv/checkers/checkers.f
@@ -14,7 +16,7 @@ BUILDS := 0 1
 
 .PHONY: check lint elab test unit mutants synth golden fault-coverage clean
 
-check: lint elab test unit mutants
+check: lint elab test unit formal coverage mutants
 
 # LINT
 lint:
