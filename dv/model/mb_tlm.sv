@@ -412,4 +412,6 @@ package mb_tlm_pkg;
 
   endclass
 
+`include "mb_tlm_eng.svh"
+
 endpackage

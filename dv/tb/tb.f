@@ -1,5 +1,6 @@
 +incdir+rtl/include
 +incdir+dv/tests
++incdir+dv/model
 dv/model/mb_tlm.sv
 dv/bfm/mb_apb_master.sv
 dv/bfm/mb_ahb_mem_bfm.sv

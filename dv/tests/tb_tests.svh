@@ -5,6 +5,7 @@
 `include "test_reset.svh"
 `include "test_post.svh"
 `include "test_random.svh"
+`include "tb_tests_eng.svh"
 
 // TEST SELECTION
 task automatic run_test(input string name);
@@ -25,9 +26,14 @@ task automatic run_test(input string name);
     "post_missing": test_post_missing();
     "apb_random": test_apb_random();
     default: begin
-      $display("ERROR: unknown test %s", name);
-      $display("TEST FAILED");
-      $fatal(1, "unknown test");
+      bit found;
+      found = 1'b0;
+      run_test_eng(name, found);
+      if (!found) begin
+        $display("ERROR: unknown test %s", name);
+        $display("TEST FAILED");
+        $fatal(1, "unknown test");
+      end
     end
   endcase
 endtask
