@@ -2,6 +2,7 @@
 
 BUILD ?= build
 PYTHON ?= python3
+PYTHON_RUN = $(if $(findstring /,$(PYTHON)),$(abspath $(PYTHON)),$(PYTHON))
 export BUILD
 
 include tools/flow.mk
@@ -45,7 +46,7 @@ elab:
 
 # TESTS
 test:
-	@SIM_CMD='$(call sim_cmd,-f $(RTL_LIST) -f $(TB_LIST),tb_top)' SIM_SEED_FMT='$(call sim_seed_arg,%s)' \
+	@SIM_CMD='$(call sim_cmd,-f $(RTL_LIST) -f $(TB_LIST),tb_top) +PYTHON=$(PYTHON)' SIM_SEED_FMT='$(call sim_seed_arg,%s)' \
 	  scripts/regress.sh $(TEST_LIST) $(KNOWN_FAIL)
 
 # UNIT TESTBENCHES (name:top:build[:plusargs separated by commas])
@@ -70,7 +71,7 @@ unit:
 
 # MUTANTS
 mutants:
-	@SIM_CMD='$(call sim_cmd,-f $(RTL_LIST) -f $(TB_LIST),tb_top)' SIM_SEED_FMT='$(call sim_seed_arg,%s)' \
+	@SIM_CMD='$(call sim_cmd,-f $(RTL_LIST) -f $(TB_LIST),tb_top) +PYTHON=$(PYTHON_RUN)' SIM_SEED_FMT='$(call sim_seed_arg,%s)' \
 	  UNIT_CMD='$(call sim_cmd,-f dv/unit/{name}/files.f,tb_{name}) $(call sim_param_arg,BUILD={build}) $(call sim_seed_arg,1)' \
 	  $(PYTHON) scripts/mutants.py run
 

@@ -51,7 +51,7 @@ coverage:
 	  built="$$built $$key"; \
 	  tag=$$name.b$$build.s$$seed; \
 	  start=$$(date +%s); \
-	  $$obj/Vtb +TEST=$$name +SEED=$$seed $$plusargs +verilator+seed+$$seed \
+	  $$obj/Vtb +TEST=$$name +SEED=$$seed +PYTHON=$(PYTHON) $$plusargs +verilator+seed+$$seed \
 	    +verilator+coverage+file+$(COV_DIR)/data/$$tag.dat > $(COV_DIR)/log/$$tag.log 2>&1; \
 	  status=$$?; took=$$(( $$(date +%s) - start )); \
 	  if [ $$status -eq 0 ] && grep -q '^TEST PASSED' $(COV_DIR)/log/$$tag.log; then \
