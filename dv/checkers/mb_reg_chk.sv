@@ -147,8 +147,10 @@ module mb_reg_chk #(
   a_bank_frozen :
   assert property (@(posedge clk) disable iff (!rst_ret_clk_n) frz |=> $stable(bank_state));
 
+  // In the two frozen cycles before the internal reset the sequencer may still
+  // write; the bank drops those writes, and recovery marks the stage ABORTED.
   a_seq_waits_ready :
-  assert property (@(posedge clk) disable iff (!rst_clk_n) seq_wr |-> bank_ready_o);
+  assert property (@(posedge clk) disable iff (!rst_clk_n) seq_wr |-> bank_ready_o || frz);
 
   /* verilator lint_on SYNCASYNCNET */
 
