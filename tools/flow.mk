@@ -7,7 +7,7 @@ EQV := eqcheck
 
 # SIMULATION
 # $(call sim_cmd,FILE_ARGS,TOP): compile and run in one step, four-state
-sim_cmd = $(SIM) sim --cache $(BUILD)/simcache $(1) --top $(2)
+sim_cmd = $(SIM) sim --timescale 1ns/1ps --cache $(BUILD)/simcache $(1) --top $(2)
 sim_seed_arg = --seed $(1)
 sim_param_arg = -G $(1)
 sim_xstart_arg = --two-state=random:$(1) --two-state-module mb_top
