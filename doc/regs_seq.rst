@@ -247,7 +247,9 @@ code ``MB_CODE_WDOG`` and item = stage. A watchdog stops counting once its
 engine has been aborted for any reason.
 
 The CLK stage has no watchdog here. mb_clk counts ``WDOG1`` in
-``clk_ref`` cycles and reports the failure as its own result.
+``clk_ref`` cycles and reports the expiry as its own result (``FAIL``,
+``MB_CODE_WDOG``). The sequencer records that result as it is and raises
+``MB_SRC_WDOG`` with item = CLK stage, so every stage watchdog is fatal.
 
 Stops
 ~~~~~

@@ -60,49 +60,51 @@ module mb_seq_post (
   localparam [2:0] I_HELD = 3'd4;
 
   // STATE
-  reg  [      2:0] main_state_q;
-  reg  [      2:0] main_state_d;
-  reg  [      1:0] head_q;
-  reg  [      1:0] head_d;
-  reg  [LIM_W-1:0] main_wdog_q;
-  reg  [LIM_W-1:0] main_wdog_d;
-  reg              main_hit_q;
-  reg              main_hit_d;
+  reg [2:0] main_state_q;
+  reg [2:0] main_state_d;
+  reg [1:0] head_q;
+  reg [1:0] head_d;
+  reg [LIM_W-1:0] main_wdog_q;
+  reg [LIM_W-1:0] main_wdog_d;
+  reg main_hit_q;
+  reg main_hit_d;
 
-  reg  [      2:0] img_state_q;
-  reg  [      2:0] img_state_d;
-  reg  [RES_W-1:0] img_res_q;
-  reg  [RES_W-1:0] img_res_d;
-  reg  [LIM_W-1:0] img_wdog_q;
-  reg  [LIM_W-1:0] img_wdog_d;
-  reg              img_hit_q;
-  reg              img_hit_d;
-  reg              img_fail_pend_q;
-  reg              img_wdog_pend_q;
+  reg [2:0] img_state_q;
+  reg [2:0] img_state_d;
+  reg [RES_W-1:0] img_res_q;
+  reg [RES_W-1:0] img_res_d;
+  reg [LIM_W-1:0] img_wdog_q;
+  reg [LIM_W-1:0] img_wdog_d;
+  reg img_hit_q;
+  reg img_hit_d;
+  reg img_fail_pend_q;
+  reg img_wdog_pend_q;
 
-  reg  [      4:0] sat_q;
-  reg              pass_acc_q;
-  reg              stop_q;
-  reg  [      7:0] stop_code_q;
+  reg [4:0] sat_q;
+  reg pass_acc_q;
+  reg stop_q;
+  reg [7:0] stop_code_q;
 
   // STAGE HELPERS
-  wire [      7:0] rec_ext = {3'b111, rec_mask_o};
-  wire [      7:0] sat_ext = {3'b111, sat_q};
+  wire [7:0] rec_ext = {3'b111, rec_mask_o};
+  wire [7:0] sat_ext = {3'b111, sat_q};
 
-  wire [      2:0] head_stage = {1'b0, head_q};
-  wire [      2:0] head_parent = stg_parent_i[head_q*STG_W+:STG_W];
-  wire [      2:0] img_parent = stg_parent_i[MB_STG_IMG*STG_W+:STG_W];
+  wire [2:0] head_stage = {1'b0, head_q};
+  wire [2:0] head_parent = stg_parent_i[head_q*STG_W+:STG_W];
+  wire [2:0] img_parent = stg_parent_i[MB_STG_IMG*STG_W+:STG_W];
   wire [RES_W-1:0] head_res = result_i[head_q*RES_W+:RES_W];
   wire [LIM_W-1:0] head_limit = wdog_limit_i[head_q*LIM_W+:LIM_W];
   wire [RES_W-1:0] img_eng_res = result_i[MB_ENG_CRC*RES_W+:RES_W];
-  wire [      2:0] head_status = head_res[MB_RES_ST+:3];
-  wire [      2:0] img_status = img_eng_res[MB_RES_ST+:3];
-  wire [      3:0] main_done = done_i[MB_STG_LOGIC:0];
-  wire [      3:0] main_en = stg_en_i[MB_STG_LOGIC:0];
-  wire [      3:0] head_onehot = 4'b0001 << head_q;
-  wire             head_done = main_done[head_q];
-  wire             head_free = owner_i[head_q*2+:2] == MB_OWN_NONE;
-  wire             img_free = owner_i[MB_ENG_CRC*2+:2] == MB_OWN_NONE;
+  wire [2:0] head_status = head_res[MB_RES_ST+:3];
+  wire             head_clk_wdog = (head_stage == MB_STG_CLK) && (head_status == MB_ST_FAIL) &&
+      (head_res[MB_RES_CD+:8] == MB_CODE_WDOG);
+  wire [2:0] img_status = img_eng_res[MB_RES_ST+:3];
+  wire [3:0] main_done = done_i[MB_STG_LOGIC:0];
+  wire [3:0] main_en = stg_en_i[MB_STG_LOGIC:0];
+  wire [3:0] head_onehot = 4'b0001 << head_q;
+  wire head_done = main_done[head_q];
+  wire head_free = owner_i[head_q*2+:2] == MB_OWN_NONE;
+  wire img_free = owner_i[MB_ENG_CRC*2+:2] == MB_OWN_NONE;
 
   function [RES_W-1:0] seq_res;
     input [2:0] status;
@@ -176,8 +178,11 @@ module mb_seq_post (
 
       M_RUN: begin
         if (head_done) begin
-          main_rec = 1'b1;
-          main_res = head_res;
+          main_rec  = 1'b1;
+          main_res  = head_res;
+          // The clock monitor counts the CLK stage's watchdog itself, so its
+          // expiry reaches the fatal watchdog source only through the result.
+          main_wdog = head_clk_wdog;
         end else if (stop_now) begin
           main_state_d = M_ABORT;
         end else if ((head_stage != MB_STG_CLK) && (main_wdog_q <= 1)) begin
