@@ -407,12 +407,11 @@ A failed clock stays in FAIL until a later stage run checks it again, the
 clock is disabled, or the core is reset. Writing EN to 0 sends the clock to
 OFF at the commit of that write.
 
-A stopped clock enters FAIL at the (LOSS + 5)th rising edge of ``clk_ref``
+A stopped clock enters FAIL at the (LOSS + 4)th rising edge of ``clk_ref``
 after its last rising edge, and ``clk_fatal_ref_o`` and ``fallback_req_o``
-change at the next edge. One more edge is added when the first
-synchronizer flop resolves late. At LOSS = 56 the flag is therefore set
-62 or 63 edges after the clock stopped, which meets the specification's
-limit of 64.
+change at the next edge, the (LOSS + 5)th. One more edge is added when the
+first synchronizer flop resolves late. At LOSS = 56 the flag is therefore
+set 61 or 62 edges after the clock stopped, within the limit of 64.
 
 Fallback request
 ~~~~~~~~~~~~~~~~
