@@ -356,7 +356,9 @@ package mb_tlm_pkg;
         foreach (fail_at[i]) if (fail_at[i] < fail_at[best]) best = i;
         fail_time[fail_stage[best]] = fail_at[best];
         if (!first[31]) first = first_record(fail_stage[best], fails[best]);
-        if (fails[best][15:8] == MB_CODE_WDOG && fails[best][7:4] == MB_UNIT_SEQ) begin
+        // every stage watchdog is fatal, the CLK stage's counted by the clock monitor
+        if (fails[best][15:8] == MB_CODE_WDOG &&
+            (fails[best][7:4] == MB_UNIT_SEQ || fails[best][7:4] == MB_UNIT_CLK)) begin
           flt_event(MB_SRC_WDOG, MB_CODE_WDOG, 8'(fail_stage[best]));
         end
         fails.delete(best);
@@ -412,6 +414,7 @@ package mb_tlm_pkg;
 
   endclass
 
-`include "mb_tlm_eng.svh"
+  `include "mb_tlm_clk.svh"
+  `include "mb_tlm_eng.svh"
 
 endpackage

@@ -6,6 +6,7 @@
 `include "test_post.svh"
 `include "test_random.svh"
 `include "tb_tests_eng.svh"
+`include "tb_tests_clk.svh"
 
 // TEST SELECTION
 task automatic run_test(input string name);
@@ -29,6 +30,7 @@ task automatic run_test(input string name);
       bit found;
       found = 1'b0;
       run_test_eng(name, found);
+      if (!found) run_test_clk(name, found);
       if (!found) begin
         $display("ERROR: unknown test %s", name);
         $display("TEST FAILED");
