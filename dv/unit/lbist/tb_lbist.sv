@@ -423,7 +423,21 @@ module tb_lbist #(
     rb_write(6, A_SEG_MASK, 32'hFC3);
     for (int pair = 0; pair < (NDOM + 1) / 2; pair++) begin
       rb_write(6, A_RUN_CFG, (NDOM > 1) ? (32'h3 << (2 * pair)) : 32'h1);
-      run_expect(MB_OWN_SW, 6'd0, MB_ST_PASS, MB_CODE_NONE, 8'd0, "model case");
+      if ($test$plusargs("table_reads")) begin
+        // Software reads the tables while the engine fetches from them.
+        start_run(MB_OWN_SW, 6'd0);
+        reads_stop = 1'b0;
+        fork
+          begin
+            wait_done(200000);
+            reads_stop = 1'b1;
+          end
+          read_tables_until_done();
+        join
+        expect_result(MB_ST_PASS, MB_CODE_NONE, 8'd0, "model case with table reads");
+      end else begin
+        run_expect(MB_OWN_SW, 6'd0, MB_ST_PASS, MB_CODE_NONE, 8'd0, "model case");
+      end
       for (int d = 2 * pair; d < 2 * pair + 2 && d < NDOM; d++) begin
         read_signature(d, sig, sig_err);
         if (sig_err || sig !== golden_mem[12+d]) fail($sformatf("domain %0d signature %h", d, sig));
@@ -440,6 +454,22 @@ module tb_lbist #(
     end
     rb_write(6, A_RUN_CFG, 32'h1 | (k << 4));
     run_expect(MB_OWN_SW, 6'b000100, MB_ST_PASS, MB_CODE_NONE, 8'd0, "model case diagnostic");
+  endtask
+
+  bit reads_stop;
+
+  task automatic read_tables_until_done();
+    logic [31:0] data;
+    logic err;
+    int e;
+    e = 0;
+    while (!reads_stop) begin
+      rb_read(7, A_SEED + 4 * e, data, err);
+      if (err || data !== seed_mem[e]) fail($sformatf("seed %0d read %h during a run", e, data));
+      rb_read(7, A_GOLDEN + 8 * e, data, err);
+      if (err || data !== golden_mem[e][31:0]) fail($sformatf("golden %0d read %h during a run", e, data));
+      e = (e + 1) % 16;
+    end
   endtask
 
   // PROGRAMMING
