@@ -15,7 +15,7 @@ TEST_LIST := dv/tests/list.txt
 KNOWN_FAIL := dv/tests/known_fail.txt
 BUILDS := 0 1
 
-.PHONY: check lint elab test unit mutants synth golden fault-coverage clean
+.PHONY: check lint elab test unit mutants mutants-equiv synth golden fault-coverage clean
 
 check: lint elab test unit formal coverage mutants
 
@@ -53,6 +53,7 @@ test:
 LBIST_CASES := dv/tests/cases/lbist
 UNIT_RUNS := mbist:tb_mbist:0 mbist:tb_mbist:1 lbist:tb_lbist:0 lbist:tb_lbist:1 \
   lbist:tb_lbist:0:+case=$(LBIST_CASES)/short_l16.txt \
+  lbist:tb_lbist:0:+case=$(LBIST_CASES)/short_l16.txt,+table_reads \
   lbist:tb_lbist:0:+case=$(LBIST_CASES)/reset_l16.txt \
   lbist:tb_lbist:1:+case=$(LBIST_CASES)/short_small_l32.txt \
   lbist:tb_lbist:0:+case=$(LBIST_CASES)/short_l16_prod_lo3_sa1.txt,+inject_prod_lo3_sa1
@@ -74,6 +75,17 @@ mutants:
 	@SIM_CMD='$(call sim_cmd,-f $(RTL_LIST) -f $(TB_LIST),tb_top) +PYTHON=$(PYTHON_RUN)' SIM_SEED_FMT='$(call sim_seed_arg,%s)' \
 	  UNIT_CMD='$(call sim_cmd,-f dv/unit/{name}/files.f,tb_{name}) $(call sim_param_arg,BUILD={build}) $(call sim_seed_arg,1)' \
 	  $(PYTHON) scripts/mutants.py run
+
+# Mutants shown equivalent instead of killed: each has its proof in formal/mutants/.
+EQUIVALENT_MUTANTS := M21
+
+mutants-equiv:
+	@for id in $(EQUIVALENT_MUTANTS); do \
+	  $(PYTHON) scripts/mutants.py apply $$id $(BUILD)/eqy/$${id}_$$(basename $$(grep "^$$id," dv/mutants/table.csv | cut -d, -f4)) || exit 1; \
+	  rm -rf $(BUILD)/eqy/$$id; \
+	  eqy -f formal/mutants/$$id.eqy -d $(BUILD)/eqy/$$id > $(BUILD)/eqy/$$id.log 2>&1 \
+	    && echo "$$id equivalent" || { echo "$$id not proved equivalent, see $(BUILD)/eqy/$$id.log"; exit 1; }; \
+	done
 
 # SYNTHESIS
 synth:

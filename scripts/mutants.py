@@ -177,9 +177,10 @@ def run(args):
 
 def run_one(sim, seed_fmt, work, spec, timeout):
     if spec.startswith("unit/"):
-        # A unit testbench: unit/NAME:BUILD, run by the command in UNIT_CMD.
-        name, build_no = (spec[5:].split(":") + ["0"])[:2]
+        # A unit testbench: unit/NAME:BUILD[:PLUSARGS], run by the command in UNIT_CMD.
+        name, build_no, extra = (spec[5:].split(":") + ["0", ""])[:3]
         command = os.environ["UNIT_CMD"].format(name=name, build=build_no)
+        command += " " + extra.replace(",", " ")
         start_mark, fail_mark = None, "FAIL"
     else:
         test, build_no, seed = (spec.split(":") + ["0", "1"])[:3]
@@ -208,9 +209,28 @@ def run_one(sim, seed_fmt, work, spec, timeout):
     return "NO VERDICT (build error or timeout)"
 
 
+def apply(args):
+    row = [r for r in rows() if r["id"] == args.id][0]
+    with open(row["file"]) as handle:
+        lines = handle.read().split("\n")
+    number = int(row["line"])
+    if lines[number - 1].strip() != row["old"]:
+        print("%s line changed: %s" % (row["id"], row["file"]))
+        return 1
+    indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines[number - 1] = indent + row["new"]
+    os.makedirs(os.path.dirname(args.out) or ".", exist_ok=True)
+    with open(args.out, "w") as handle:
+        handle.write("\n".join(lines))
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="command", required=True)
+    p_apply = sub.add_parser("apply", help="write one mutant's file to OUT")
+    p_apply.add_argument("id")
+    p_apply.add_argument("out")
     p_draw = sub.add_parser("draw")
     p_draw.add_argument("units", nargs="+", help="unit=count, e.g. reg=3")
     p_draw.add_argument("--seed", default="macon")
@@ -219,7 +239,7 @@ def main():
     p_run.add_argument("--timeout", type=int, default=600)
     p_run.add_argument("--search", nargs="*", default=[], help="tests to try on rows with none")
     args = parser.parse_args()
-    return draw(args) if args.command == "draw" else run(args)
+    return {"draw": draw, "run": run, "apply": apply}[args.command](args)
 
 
 if __name__ == "__main__":
