@@ -2,6 +2,7 @@ module mb_iso_bfm (
     input  logic clk,
     input  logic rst_n,
     input  logic iso_req,
+    input  logic clamp,
     input  logic dom_rst_n,
     output logic iso_ack
 );
@@ -28,6 +29,8 @@ module mb_iso_bfm (
   logic        req_q;
   int unsigned count_q;
   logic        pending_q;
+  bit          acked;  // the domain's outputs were clamped during the current isolation
+  logic        iso_q;  // request or acknowledge was high in the previous cycle
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -35,6 +38,7 @@ module mb_iso_bfm (
       req_q     <= 1'b0;
       count_q   <= 0;
       pending_q <= 1'b0;
+      iso_q     <= 1'b0;
     end else begin
       req_q <= iso_req;
 
@@ -55,15 +59,20 @@ module mb_iso_bfm (
         iso_ack   <= (iso_req === 1'b1) && !never_ack;
       end
 
-      // isolation exit rule
-      if (iso_req === 1'b1 && req_q !== 1'b1) begin
+      // isolation exit rule: the domain leaves isolation when both request and
+      // acknowledge are low; once its outputs were clamped for a test it must have
+      // seen a domain reset by then, while a request withdrawn earlier owes none
+      iso_q <= iso_req === 1'b1 || iso_ack === 1'b1;
+      if ((iso_req === 1'b1 || iso_ack === 1'b1) && !iso_q) begin
         requests++;
         reset_cycles = 0;
+        acked = 1'b0;
       end
-      if (iso_req === 1'b1 && dom_rst_n === 1'b0) reset_cycles++;
-      if (iso_req === 1'b0 && req_q === 1'b1) begin
+      if (clamp === 1'b1) acked = 1'b1;
+      if ((iso_req === 1'b1 || iso_ack === 1'b1) && dom_rst_n === 1'b0) reset_cycles++;
+      if (iso_req !== 1'b1 && iso_ack !== 1'b1 && iso_q) begin
         releases++;
-        if (reset_cycles == 0) begin
+        if (acked && reset_cycles == 0) begin
           violations++;
           $error("iso %m: isolation released without a domain reset");
         end

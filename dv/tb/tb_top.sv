@@ -201,6 +201,7 @@ module tb_top;
         .clk      (clk),
         .rst_n    (rst_ret_n),
         .iso_req  (iso_req[d]),
+        .clamp    (clamp[d]),
         .dom_rst_n(dom_rst_n[d]),
         .iso_ack  (iso_ack[d])
     );
