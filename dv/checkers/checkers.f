@@ -9,3 +9,4 @@ dv/checkers/mb_mbist_chk.sv
 dv/checkers/mb_col_chk.sv
 dv/checkers/mb_lbist_chk.sv
 dv/checkers/mb_rts_chk.sv
+dv/checkers/tb_mem_inv_chk.sv

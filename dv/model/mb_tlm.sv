@@ -415,6 +415,7 @@ package mb_tlm_pkg;
   endclass
 
   `include "mb_tlm_clk.svh"
+`include "mb_tlm_mem.svh"
   `include "mb_tlm_eng.svh"
 
 endpackage

@@ -6,6 +6,7 @@
 `include "test_post.svh"
 `include "test_random.svh"
 `include "tb_tests_eng.svh"
+`include "tb_tests_mem.svh"
 `include "tb_tests_clk.svh"
 
 // TEST SELECTION
@@ -31,6 +32,7 @@ task automatic run_test(input string name);
       found = 1'b0;
       run_test_eng(name, found);
       if (!found) run_test_clk(name, found);
+      if (!found) run_test_mem(name, found);
       if (!found) begin
         $display("ERROR: unknown test %s", name);
         $display("TEST FAILED");
