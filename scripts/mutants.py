@@ -183,8 +183,10 @@ def run_one(sim, seed_fmt, work, spec, timeout):
         command += " " + extra.replace(",", " ")
         start_mark, fail_mark = None, "FAIL"
     else:
-        test, build_no, seed = (spec.split(":") + ["0", "1"])[:3]
-        command = "%s +define+MB_TB_BUILD=%s %s +TEST=%s" % (sim, build_no, seed_fmt % seed, test)
+        # A top-level test: NAME:BUILD:SEED[:EXTRA words separated by commas].
+        test, build_no, seed, extra = (spec.split(":") + ["0", "1", ""])[:4]
+        command = "%s +define+MB_TB_BUILD=%s %s +TEST=%s %s" % (
+            sim, build_no, seed_fmt % seed, test, extra.replace(",", " "))
         start_mark, fail_mark = "tb: test", "TEST FAILED"
     try:
         result = subprocess.run(command, shell=True, cwd=work, capture_output=True,
