@@ -92,5 +92,15 @@ synth:
 	@mkdir -p $(BUILD)/synth
 	$(call synth_cmd,0,$(BUILD)/synth)
 
+# INDEPENDENT MODEL
+# Regenerates the golden include and the logic-test cases from the Python model.
+golden:
+	$(PYTHON) dv/model/lbist_model.py golden
+	$(PYTHON) dv/model/lbist_model.py cases
+
+# Stuck-at and transition coverage of the reference circuit after 4,096 patterns.
+fault-coverage:
+	TMPDIR=/tmp $(PYTHON) dv/model/fault_coverage.py
+
 clean:
 	rm -rf $(BUILD)

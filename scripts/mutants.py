@@ -184,7 +184,8 @@ def run_one(sim, seed_fmt, work, spec, timeout):
         start_mark, fail_mark = None, "FAIL"
     else:
         # A top-level test: NAME:BUILD:SEED[:EXTRA words separated by commas].
-        test, build_no, seed, extra = (spec.split(":") + ["0", "1", ""])[:4]
+        fields = spec.split(":")
+        test, build_no, seed, extra = fields + ["0", "1", ""][len(fields) - 1:]
         command = "%s +define+MB_TB_BUILD=%s %s +TEST=%s %s" % (
             sim, build_no, seed_fmt % seed, test, extra.replace(",", " "))
         start_mark, fail_mark = "tb: test", "TEST FAILED"
