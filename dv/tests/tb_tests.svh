@@ -8,6 +8,7 @@
 `include "tb_tests_eng.svh"
 `include "tb_tests_mem.svh"
 `include "tb_tests_clk.svh"
+`include "tb_tests_lbist.svh"
 
 // TEST SELECTION
 task automatic run_test(input string name);
@@ -33,6 +34,7 @@ task automatic run_test(input string name);
       run_test_eng(name, found);
       if (!found) run_test_clk(name, found);
       if (!found) run_test_mem(name, found);
+      if (!found) run_test_lbist(name, found);
       if (!found) begin
         $display("ERROR: unknown test %s", name);
         $display("TEST FAILED");
