@@ -5,8 +5,8 @@ The plan was reviewed before any RTL was written, by reviewers who had no
 part in it and saw only the requirements and the plan. A second review of
 the plan added six cases later. Each row below is a failing case that held
 for the plan, the fix that is now in the specification, and the test that
-covers it. "Not yet covered" means that the covering test does not exist
-yet, and the row says which one is planned.
+covers it. Test names are those of ``dv/tests/list.txt``, run by
+``make test``. Proofs run by ``make formal``.
 
 First review
 ------------
@@ -28,7 +28,7 @@ First review
      - The functional port is valid/ready. Ready stays low while the test
        owns the macro or a restore is pending, also after a warm reset, so
        a request waits and is never dropped. There is no collision fault.
-     - DR1_TEST
+     - ``mem_warm_transparent`` (warm reset at every operation of the transparent element, functional access in the first cycle after it); the memory unit testbench
    * - DR2
      - A slice is preempted mid-segment, a software LBIST run uses the same
        lane between windows, and the slice resumes from the software run's
@@ -38,7 +38,7 @@ First review
        scheduler is enabled. Each lane's resume state carries its owner. A
        continue by another owner is a config error, and a scheduler item
        whose lane software used restarts its segment.
-     - DR2_TEST
+     - ``lbist_dr2``, ``rts_dr2``
    * - DR3
      - IMG fails its CRC while its record waits for LOGIC. A supply failure
        then records IMG as ABORTED, or a warm reset loses the result and
@@ -48,7 +48,7 @@ First review
        failure to the fault collector and the first-failure record at
        once. A finished stage keeps its result on abort. POST start marks
        every record NOT RUN and bumps a retained run number.
-     - DR3_TEST
+     - ``post_img_supply``, ``post_img_warm``
    * - DR4
      - Fault insertion is armed, a window opens before the run key, and the
        slice takes the inserted fault and fails fatally while the software
@@ -56,7 +56,7 @@ First review
      - High
      - Fault insertion is a mode bit of a keyed software run or self-check
        and applies to that run's compares only.
-     - DR4_TEST
+     - ``lbist_dr4``
    * - DR5
      - A diagnostic run on a domain pair compares both lanes against one
        golden entry per interval, so one lane always miscompares, and 16
@@ -64,7 +64,7 @@ First review
      - Medium
      - A diagnostic run takes exactly one domain and at most 16 intervals,
        otherwise it is a config error at start.
-     - DR5_TEST
+     - ``lbist_diag``
    * - DR6
      - Service slices with low-power shift are compared against goldens
        made for normal shift, and POST cannot afford low-power shift.
@@ -72,7 +72,7 @@ First review
      - Separate POST and service segment masks (defaults {0,1} and {2,3}).
        A segment's goldens match its own records' shift mode, and the POST
        program uses normal shift.
-     - DR6_TEST
+     - ``lbist_dr6``
    * - DR7
      - A software key start and a slice start for the same engine arrive in
        the same cycle, and both owners start it.
@@ -80,7 +80,7 @@ First review
      - One run arbiter takes POST, software and slice requests in one
        registered decision, priority POST, software, slice. The software
        loser gets BUSY.
-     - DR7_TEST
+     - ``rts_dr7``; the arbiter proof ``seq_arb`` (``make formal``)
    * - DR8
      - A keyed POST re-run starts SUP and CLK while continuous monitoring
        uses the ADC and the clock counters, so the start is refused or two
@@ -89,7 +89,7 @@ First review
      - Monitoring is a background client inside mb_sup and mb_clk. A stage
        start suspends it at a conversion or window boundary and resumes it
        afterwards, and busy covers stage runs only.
-     - DR8_TEST
+     - ``sup_keyed_post``
    * - DR9
      - A monitored clock fails and the fault crosses a synchronizer into
        ``clk``, so ``err_n_o`` is late, and never asserts if the failing
@@ -97,7 +97,7 @@ First review
      - High
      - mb_clk keeps a ``clk_ref``-domain fatal flop that is ANDed into
        ``err_n_o``, cleared by a synchronized write-one-to-clear.
-     - DR9_TEST
+     - ``clk_dr9``
    * - DR10
      - The CLK stage watchdog counts ``clk``, which runs six times faster
        once the fallback drops, so a slow PLL lock within its own timeout
@@ -105,14 +105,14 @@ First review
      - High
      - The CLK stage watchdog counts ``clk_ref`` inside mb_clk and is sized
        above the timeouts along the parent chain plus the windows.
-     - DR10_TEST
+     - ``clk_dr10``
    * - DR11
      - One-cycle start and done pulses cross between ``clk`` and
        ``clk_ref``, so a start is missed or a done is seen six times.
      - High
      - Start, abort, done and result of mb_clk cross by toggle request and
        acknowledge with edge detection.
-     - DR11_TEST
+     - ``clk_dr11``
 
 Second review
 -------------
@@ -135,7 +135,7 @@ Second review
        the power-on reset. After a warm reset the normal exit path, with
        its domain reset, runs for every flagged domain before any run can
        start.
-     - R2_1_TEST
+     - ``lbist_warm_slice``; the logic unit testbench
    * - R2-2
      - The common exit path resets a domain in functional use that never
        acknowledged isolation.
@@ -144,7 +144,7 @@ Second review
        ``iso_req_o``. A late acknowledge still gets the full exit with
        reset, and ``iso_req_o`` is not raised again while the acknowledge
        is high.
-     - R2_2_TEST
+     - ``lbist_late_ack``; the logic unit testbench
    * - R2-3
      - A warm reset clears the fatal status and ``err_n_o`` without a
        write-one-to-clear.
@@ -152,7 +152,7 @@ Second review
      - Fatal status bits, the ``err_n_o`` flop, its minimum-active timer
        and the ``clk_ref`` fatal flop are on the power-on reset. Writes
        into them are blocked by the freeze before the warm reset asserts.
-     - R2_3_TEST
+     - ``flt_err``, ``clk_warm``; the fault-collector proof ``flt``
    * - R2-4
      - A warm reset asserts next to the clock edge while a transparent
        complement write is in the collar's request register, so the macro
@@ -161,18 +161,18 @@ Second review
      - A warm reset first raises a synchronized freeze that blocks every
        macro access, and the internal reset asserts two cycles later. The
        dirty flag clears only after the macro has taken the restore write.
-     - R2_4_TEST
+     - ``mem_warm_transparent``; the reset-controller proof ``rst_ctrl``
    * - R2-5
      - The clock feeding ``clk`` is not monitored between its own pass and
        the end of the CLK stage.
      - High
      - Continuous monitoring of each clock starts inside the ``clk_ref``
        core as soon as that clock passes its check.
-     - R2_5_TEST
+     - ``clk_source_gap``
    * - R2-6
      - The automatic POST after a warm reset erases or mixes the records
        just recovered.
      - High
      - Recovery completes before any POST may start, and the new POST
        moves the recovered set into a second retained set.
-     - R2_6_TEST
+     - ``bank_warm``
