@@ -152,7 +152,18 @@ module mb_mbist #(
   assign wr_en   = rb_sel_i && rb_wr_i;
   assign wr_word = rb_addr_i[11:2];
   assign cfg_wr  = wr_en && !busy_o;
-  assign log_clr = wr_en && (wr_word == REG_LOG_STAT) && rb_wdata_i[LOG_CLR];
+  // The clear is registered to keep the register-bus decode off the log's
+  // entry paths; software sees it before its next transfer can read the log.
+  reg log_clr_q;
+  always @(posedge clk or negedge rst_clk_n) begin
+    if (!rst_clk_n) begin
+      log_clr_q <= 1'b0;
+    end else begin
+      log_clr_q <= wr_en && (wr_word == REG_LOG_STAT) && rb_wdata_i[LOG_CLR];
+    end
+  end
+
+  assign log_clr = log_clr_q;
 
   always @(posedge clk or negedge rst_clk_n) begin
     if (!rst_clk_n) begin
