@@ -417,6 +417,7 @@ package mb_tlm_pkg;
   `include "mb_tlm_clk.svh"
 `include "mb_tlm_mem.svh"
 `include "mb_tlm_lbist.svh"
+`include "mb_tlm_post.svh"
   `include "mb_tlm_eng.svh"
 
 endpackage
