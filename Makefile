@@ -15,9 +15,9 @@ TEST_LIST := dv/tests/list.txt
 KNOWN_FAIL := dv/tests/known_fail.txt
 BUILDS := 0 1
 
-.PHONY: check lint elab test unit mutants mutants-equiv synth golden fault-coverage clean
+.PHONY: check lint elab test unit budget mutants mutants-equiv synth golden fault-coverage clean
 
-check: lint elab test unit formal coverage mutants
+check: lint elab test unit budget formal coverage mutants
 
 # LINT
 lint:
@@ -69,6 +69,19 @@ unit:
 	  if [ $$? -eq 0 ] && grep -q -E "^(PASS $$2|$$2: PASS)" $$log; then echo "PASS       $$2 build $$3 $${4:-}"; \
 	  else echo "FAIL       $$2 build $$3 $${4:-} (see $$log)"; exit 1; fi; \
 	done
+
+# POWER-ON BUDGET
+# The large build in the reference configuration: 200-flop chains, the reset
+# program, sixteen memories, a 1 MiB image with one wait state.
+budget:
+	@mkdir -p $(BUILD)/budget
+	@$(PYTHON) dv/model/crc_cases.py --reference --out $(BUILD)/budget/crc > /dev/null
+	@$(call sim_cmd,-f $(RTL_LIST) -f $(TB_LIST),tb_top) +define+MB_TB_BUILD=0 +define+MB_TB_CHAIN_LEN=200 \
+	  $(call sim_seed_arg,1) +TEST=post_budget +IMG_CASES=$(BUILD)/budget/crc +WATCHDOG=3000000 \
+	  > $(BUILD)/budget/run.log 2>&1; status=$$?; \
+	  grep '^FIGURE budget' $(BUILD)/budget/run.log; \
+	  if [ $$status -eq 0 ] && grep -q '^TEST PASSED' $(BUILD)/budget/run.log; then echo "PASS       post_budget"; \
+	  else echo "FAIL       post_budget (see $(BUILD)/budget/run.log)"; exit 1; fi
 
 # MUTANTS
 mutants:
