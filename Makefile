@@ -17,7 +17,9 @@ BUILDS := 0 1
 
 .PHONY: check lint elab test unit budget mutants mutants-equiv synth golden fault-coverage clean
 
-check: lint elab test unit budget formal coverage mutants
+# Coverage is run apart (make coverage): its Verilator models take about a
+# quarter of an hour each to compile, see the README's known issues.
+check: lint elab test unit budget formal mutants
 
 # LINT
 lint:
