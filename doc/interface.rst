@@ -443,8 +443,11 @@ fixed as follows. Each unit section gives the details.
   bit stays set. A write-one-to-clear while the bit's cause is still high
   is ignored.
 * An APB write to a table or configuration register of an engine that is
-  busy: the write is ignored and the old value stays, so a running test
-  never sees its tables change.
+  busy. The LBIST and March engines ignore the write and keep the old
+  value. The image reader copies its registers at the start, so the write
+  applies to the next run. The clock monitor commits register changes to
+  its core only between runs. The supply digest takes the write at once,
+  so a rail evaluated after it uses the new value.
 * A stop key and the last record of a POST in the same cycle: the POST
   completes and the stop has no effect on it.
 
