@@ -125,6 +125,15 @@ def draw(args):
     write_rows(table)
 
 
+def locate(lines, row):
+    """The row's line number, or where its text moved to if it is there exactly once."""
+    number = int(row["line"])
+    if number <= len(lines) and lines[number - 1].strip() == row["old"]:
+        return number
+    found = [n for n, text in enumerate(lines, 1) if text.strip() == row["old"]]
+    return found[0] if len(found) == 1 else None
+
+
 def run(args):
     sim = os.environ.get("SIM_CMD")
     seed_fmt = os.environ.get("SIM_SEED_FMT", "")
@@ -145,9 +154,9 @@ def run(args):
         target = os.path.join(work, row["file"])
         with open(target) as handle:
             lines = handle.read().split("\n")
-        number = int(row["line"])
-        if lines[number - 1].strip() != row["old"]:
-            print("%s line changed: %s" % (row["id"], row["file"]))
+        number = locate(lines, row)
+        if number is None:
+            print("%s line gone: %s" % (row["id"], row["file"]))
             survivors += 1
             continue
         indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
@@ -216,9 +225,9 @@ def apply(args):
     row = [r for r in rows() if r["id"] == args.id][0]
     with open(row["file"]) as handle:
         lines = handle.read().split("\n")
-    number = int(row["line"])
-    if lines[number - 1].strip() != row["old"]:
-        print("%s line changed: %s" % (row["id"], row["file"]))
+    number = locate(lines, row)
+    if number is None:
+        print("%s line gone: %s" % (row["id"], row["file"]))
         return 1
     indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"]
