@@ -1,5 +1,5 @@
-Top-level test plan
-===================
+Test plan
+=========
 
 The top-level testbench (``tb_top``) instantiates ``mb_top`` of either
 build with a bus-functional model on every port group, and a
@@ -14,6 +14,18 @@ The small build is selected with ``+define+MB_TB_BUILD=1`` and the small
 build's file list. Each test runs on fixed seeds (``+SEED=n``) in the
 four-state simulator and in Verilator. The four-state run starts every flop of ``mb_top`` unknown,
 so each test is also a check that reset reaches every flop that matters.
+
+The regression list gives every test its build, seed and defines. The
+tests of MEM, the scheduler, LOGIC and the full POST run on scan chains of
+16 flops in the large build and 32 in the small one to keep run times
+short, and ``lbist_post`` runs again on the 200-flop chains that the reset
+goldens are made for. A test in the known-failure list is reported and
+does not fail the run.
+
+Besides the top-level tests, the suite holds two unit testbenches, the
+power-on budget run, formal proofs of the control units and a set of
+mutants. ``make test``, ``make unit``, ``make budget``, ``make formal`` and
+``make mutants`` run them, and ``make check`` runs them all.
 
 Testbench
 ---------
@@ -61,19 +73,24 @@ The model holds the sequencer configuration, the behaviour of each engine
 result bank, the fault collector's status, counts and first fault, and
 the status bits of window 0. From these it predicts every stage record,
 ``FIRST``, ``ABORT``, ``PEND``, the previous-run set, the watchdog faults,
-``post_pass_o`` and a window of cycles for the end of the test. Engines
-not yet in ``mb_top`` are modelled as never answering, so a started stage
+``post_pass_o`` and a window of cycles for the end of the test. An engine
+that the testbench does not find in ``mb_top`` is modelled as never answering, so a started stage
 fails on its watchdog after the limit plus the abort time-out of 1,024
 cycles. The testbench finds mb_sup and mb_crc from the reset values of
 ``SUP_TIMEOUT`` and ``IMG_RETRY``, and mb_clk, mb_mbist and mb_lbist from
 a nonzero value among the first 32 registers of their windows, since a
 missing unit's window reads zero. ``+ENGINES=MEM,LOGIC`` (any of SUP, CLK,
-MEM, LOGIC, IMG) declares an engine as well. The control-path tests keep a
-present engine busy beyond their small watchdog limits (the image length
+MEM, LOGIC, IMG) declares an engine as well. The control-path tests (the
+first fifteen rows of the table below) keep a present engine busy beyond their small watchdog limits (the image length
 is set to 1 MiB, and eight rails take longer than the SUP limit used), so
 it fails on the watchdog as well and answers the abort within the
 time-out. Every record stays the same, and only the predicted window
 widens.
+
+The engine tests add a model of each engine they run (supply digest,
+clock monitor, memory test, logic test and image reader) to ``mb_tlm``,
+and monitors at the ADC, AHB, macro and isolation ports. The scheduler
+tests also check after every slice that no memory contents changed.
 
 Timing references
 -----------------
@@ -90,6 +107,10 @@ as specified.
 Tests
 -----
 
+A row says "Both builds" where the list runs the test in the small build
+as well. The other tests run in the large build only, which for the
+scheduler tests is because the small build has no scheduler.
+
 .. list-table::
    :header-rows: 1
    :widths: 18 52 30
@@ -99,14 +120,14 @@ Tests
      - Answers
    * - ``smoke``
      - ``ID``, outputs after a clean power-on reset, empty bank and fault
-       status
+       status. Both builds
      - Interface specification, Ports
    * - ``apb_protocol``
      - Reads without privilege, write and read timing, back-to-back
        transfers, unprivileged writes (PSLVERR, no change, access fault
        with the window as item, ``ACCESS_ERR``), all 15 partial strobes,
        unmapped windows both ways, unimplemented offsets, W1C of the
-       access bits, ``prdata_o`` zero outside reads
+       access bits, ``prdata_o`` zero outside reads. Both builds
      - Requirement on privileged writes; APB slave and window 0, APB
        transfers
    * - ``apb_random``
@@ -152,13 +173,13 @@ Tests
        recovery writes IMG from ``PEND``, LOGIC ABORTED with the reset
        code, ``ABORT`` with run and stage, ``FIRST`` unchanged, error kept;
        the strap POST that follows moves the recovered set to ``PREV``
-       and is stopped in its SUP stage
+       and is stopped in its SUP stage. Both builds
      - Recovery after a warm reset; DR3; R2-6
    * - ``reset_warm_traffic``
      - ``rst_n`` alone at four points of register traffic, registers back
        to reset unless written after the reset, transfer held through the
        freeze, bank kept, transfer set up in the first cycle after the
-       reset
+       reset. Both builds
      - Requirement on each reset alone in mid-traffic
    * - ``reset_por_traffic``
      - ``rst_ret_n`` alone at three points of traffic, bank cleared,
@@ -178,14 +199,379 @@ Tests
    * - ``post_skipped``
      - Every stage disabled: SKIPPED with the disabled code, in order,
        ``post_pass_o`` high, three runs; strap POST after a warm reset,
-       stopped in its SUP stage
+       stopped in its SUP stage. Both builds
      - Invariant: every stage records exactly once, in order
    * - ``post_missing``
      - Four configurations with engines that never answer: SUP watchdog
        with every child skipped, MEM before IMG, IMG before MEM (pending
        slot), LOGIC without a parent; records, first failure, watchdog
-       faults, counts and the cycle window against the model
+       faults, counts and the cycle window against the model. Both
+       builds
      - Sequencer, Normal operation and Watchdogs
+   * - ``sup_post_pass``
+     - SUP stage on the reference configuration, every rail with 96-cycle
+       conversions. Checks the record, the registers, the number and
+       spacing of conversions, the median of the logged samples, and that
+       monitoring starts at the lowest passed rail after ``MON_EN``. Both
+       builds.
+     - Supply digest, Measurement, SUP run and Monitoring
+   * - ``sup_outliers``
+     - Seven outliers among 16 samples per rail (high, low and split),
+       confirmed in the ADC log. The stage still passes and the median
+       check agrees. Both builds.
+     - Supply digest, Measurement
+   * - ``sup_rail_fail``
+     - A rail above its window fails SUP with its item and code, the later
+       stages record ABORTED and ``err_n_o`` falls. A W1C is ignored while
+       the rail is out and until a later POST measures it back, and then
+       releases the error within 4 cycles. Both builds.
+     - Supply digest, SUP run and Fault events; Fault collector, Events,
+       status and counts
+   * - ``sup_order``
+     - Rails in dependency order pass. A parent later in the order, a rail
+       that is its own parent, a zero nominal code, ``COUNT`` of 0 or 9
+       and an entry past the rails are configuration errors, which are not
+       fatal. Both builds.
+     - Supply digest, Registers and SUP run
+   * - ``sup_adc_timeout``
+     - The sixth sample of rail 2 is never answered, so the stage fails
+       with the ADC timeout code. The late answer is ignored and the next
+       run passes. Both builds.
+     - Supply digest, SUP run and Fault events
+   * - ``sup_monitor``
+     - Monitored rails move out beyond their window and come back only
+       inside the window less the hysteresis, with ``RAIL_STAT``,
+       ``SUP_STATUS`` and ``CAUSE`` following. The clear is taken once every
+       rail is back. Both builds.
+     - Supply digest, Monitoring
+   * - ``sup_keyed_post``
+     - Keyed POST runs whose start lands near the end of a monitored
+       sample. Monitoring is suspended at a conversion boundary, the run
+       converts whole measurements without overlap, and monitoring resumes
+       from the lowest rail. Both builds.
+     - DR8
+   * - ``sup_stop``
+     - Stop key on the fifth sample of the second rail. At most one
+       conversion starts after the stop, the first rail's pass is kept,
+       monitoring stays unarmed and the next run is whole. Both builds.
+     - Supply digest, SUP run; Sequencer, Stops
+   * - ``sup_reset_quiet``
+     - No conversion starts in the quiet time after the power-on reset, nor
+       after a warm reset in the middle of a monitored conversion. The
+       strap POST records SUP. Both builds.
+     - Supply digest, Measurement and SUP run
+   * - ``img_cases``
+     - Every image of the random case set, with and without wait states,
+       checked for CRC, trailer, record and bus transfers against the
+       model. The engine is owned by software only while it runs. Both
+       builds.
+     - Boot-image reader, Results and Bus transfers
+   * - ``img_throughput``
+     - Beats per cycle at the AHB port with zero and one wait state, on the
+       64-byte grid and off it (leading and trailing SINGLEs). Both builds.
+     - Boot-image reader, Bus transfers
+   * - ``img_errors``
+     - ERROR responses and retries. Retries are counted per burst (a SINGLE
+       counts as one), with the limits 0 and 15, an error on the trailer
+       and retries between wait states. Both builds.
+     - Boot-image reader, ERROR responses and retries
+   * - ``img_config``
+     - Bad lengths (0, 4 and not a multiple of 4), an unaligned base and
+       images past or at the top of the address space are configuration
+       errors without a bus transfer or a fatal error. An image that ends
+       exactly at ``0xFFFFFFFF`` runs. Both builds.
+     - Boot-image reader, Registers and Results
+   * - ``img_abort``
+     - A stop in the third burst ends the run at a burst boundary with the
+       aborted record, and a stop after the trailer leaves the run its own
+       result. The next run is normal. Both builds.
+     - Boot-image reader, Abort and reset; Sequencer, Stops
+   * - ``img_post``
+     - IMG as a POST stage after SUP on two flat rails. The bank, the fault
+       status, ``post_pass_o``, ``IMG_CRC`` and ``IMG_TRAILER`` are checked
+       against the model. Both builds.
+     - Sequencer, Normal operation; Boot-image reader, Results
+   * - ``post_img_supply``
+     - IMG fails its CRC and waits in the pending slot while MEM runs, then
+       rail 1 fails. IMG keeps its failure, the running and later stages
+       record ABORTED, and the supply cause holds the error until the rail
+       is back. Both builds.
+     - DR3
+   * - ``post_img_warm``
+     - The same CRC failure, then a warm reset while MEM runs. Recovery
+       writes the IMG result, the error is kept, the IMG and SUP registers
+       return to reset, and no conversion starts until the next SUP pass.
+       Both builds.
+     - DR3; Recovery after a warm reset
+   * - ``clk_post_pass``
+     - CLK stage on the reference clock plan with start-up and lock
+       delays. Every clock passes, and the first qualified window opens
+       after the lock is seen. Both builds.
+     - Clock monitor, Counting, Clock states and Stage run
+   * - ``clk_lock_boundary``
+     - Lock and ready timeouts of a child clock met in the last allowed
+       cycle and missed one cycle later. A failure sets the ``clk_ref``
+       fatal flop one cycle after FAIL. Both builds.
+     - Clock monitor, Stage run and Fatal flop and fault events
+   * - ``clk_degraded``
+     - A failing clock leaves the stage DEGRADED while later stages run,
+       and the error comes through the ``clk_ref`` flop. A clear while the
+       clock is in FAIL is ignored, and disabling the clock removes the
+       cause. Both builds.
+     - Clock monitor, Stage run and Fatal flop and fault events
+   * - ``clk_loss``
+     - Twelve losses of a clock at random stop phases and rates. The worst
+       delay to the loss flag is checked against its limit in ``clk_ref``
+       cycles. Both builds, and the small build on a second seed.
+     - Clock monitor, Continuous monitoring
+   * - ``clk_drift``
+     - A clock 12 counts fast raises the drift alarm (band 7) without
+       failing (band 19), the alarm clears when the clock is back to rate,
+       and 30 counts fast fails. Both builds.
+     - Clock monitor, Continuous monitoring
+   * - ``clk_dr9``
+     - The clock feeding ``clk`` stops, and ``clk`` with it. ``err_n_o``
+       falls from the ``clk_ref`` flop, the event is delivered once
+       ``clk`` runs from the oscillator, and the clear goes through only
+       with every clock monitored again. Both builds.
+     - DR9; Clock monitor, Fallback request
+   * - ``clk_dr10``
+     - ``clk`` speeds up in mid-stage when the fallback drops, and a child
+       PLL locks just inside its own timeout without tripping the stage
+       watchdog. Both builds.
+     - DR10
+   * - ``clk_dr11``
+     - Keyed POST with ``clk`` at 96 MHz and, after clock 0 has failed for
+       good, at 16 MHz. CLK starts and records once in both. Both builds.
+     - DR11; Clock monitor, Crossings
+   * - ``clk_source_gap``
+     - Clock 0 stops while a child still waits for its lock. The stage
+       reports the loss of clock 0 although the child locks later and
+       passes. Both builds.
+     - R2-5
+   * - ``clk_warm``
+     - A child fails in monitoring and a second stage re-checks it, then a
+       warm reset lands at each ``clk`` edge of a ``clk_ref`` cycle. The
+       ``clk_ref`` fatal flop and ``err_n_o`` survive, and the clear
+       releases the error afterwards. Both builds.
+     - R2-3; Clock monitor, Resets
+   * - ``clk_config``
+     - Reset values of the clock plan, global and per-clock configuration
+       errors with the lowest clock named, the stage watchdog counted in
+       ``clk_ref`` while ``clk`` stays at 96 MHz, and a stop while clock 0
+       waits for its lock. Both builds.
+     - Clock monitor, Registers and Stage run; Sequencer, Watchdogs and
+       Stops
+   * - ``clk_load``
+     - A wrong ``EXPECT`` staged with ``HOLD`` set is not committed, and
+       one written during a run applies only after it. Both builds.
+     - Clock monitor, Register load
+   * - ``mem_post_pass``
+     - MEM stage on clean memories, with functional traffic before, during
+       and after the run on one memory per group. Both builds.
+     - Memory test, Run and result and Collar timing
+   * - ``mem_faults``
+     - One fault per POST (stuck-at 0 and 1, transition up and down,
+       inverting and setting coupling), each failing the stage with its
+       log entry. Both builds.
+     - Memory test, Run and result and Fault events
+   * - ``mem_coupling_wrap``
+     - Coupling between the last address and address 0, in both address
+       orders. Both builds.
+     - Memory test, Addressing and backgrounds
+   * - ``mem_log_overflow``
+     - Seven stuck cells failing three reads each fill the 16 log entries
+       and lose 5. The clear zeroes count and overflow but keeps the
+       result, and a second run logs from entry 0. Both builds.
+     - Memory test, Registers
+   * - ``mem_budget``
+     - An overweight memory is reported untested with the configuration
+       code, a miscompare elsewhere takes precedence, and weights that
+       allow one lane at a time still test every memory. Both builds.
+     - Memory test, Power budget
+   * - ``mem_ucode``
+     - Programmed microcode with retention pauses, traced at the macro for
+       background and address order. A cell that loses its value in the
+       pause is found, and an operation count of 0 ends the run at once.
+       Both builds.
+     - Memory test, Microcode and Addressing and backgrounds
+   * - ``mem_transparent``
+     - Transparent run with a stuck cell. A disabled memory, and any
+       transparent request in the small build, are configuration errors
+       that touch nothing. Both builds.
+     - Memory test, Transparent mode
+   * - ``mem_warm_march``
+     - Warm reset in the middle of a destructive March, with a write and a
+       read waiting at the functional port through the reset. Both builds.
+     - Memory test, Collar timing; requirement on each reset alone in
+       mid-traffic
+   * - ``mem_warm_transparent``
+     - Warm reset at each operation of the transparent element, some
+       between edges. Reads of the cut word and a write next to it wait at
+       the functional port and see the original contents.
+     - DR1; R2-4
+   * - ``rts_enable``
+     - No slice while the scheduler is disabled or after an unprivileged
+       key. A keyed enable shows in the ``STATUS`` registers of three
+       windows, the slice request follows the window by four cycles and
+       busy two cycles later, and the stop key aborts the slice. In the small build window
+       9 is unmapped and the key is ignored. Both builds.
+     - Run-time scheduler, Registers and Windows and slices
+   * - ``rts_rotation``
+     - Rotation over domains 1 and 2 and memories 3 and 12, with windows
+       closing inside memory slices and traffic between windows. The
+       domain slices fail on an empty service segment, so failing items
+       rotate as well.
+     - Run-time scheduler, Rotation
+   * - ``rts_preempt``
+     - Preemption at every offset of a memory slice and over 600 cycles of
+       a logic slice, at random offsets and on capture pulses. The
+       isolation rules are checked at the ports throughout.
+     - Run-time scheduler, Preemption; Logic self-test, Isolation
+   * - ``rts_preempt_iso``
+     - Preemption inside the isolation handshake of a logic slice. A
+       request withdrawn before its acknowledge is seen owes no domain
+       reset.
+     - Run-time scheduler, Preemption; R2-2
+   * - ``rts_period``
+     - Period misses with equal ages and five misses of each item, ages
+       held while disabled, and ``AGE``, ``LATE`` and ``COVERED`` after two
+       full slices of memory 0.
+     - Run-time scheduler, Coverage and age and Period-miss fault
+   * - ``rts_dr2``
+     - Software starts are refused with BUSY while the scheduler is
+       enabled, and the same start runs after the stop key.
+     - DR2
+   * - ``rts_dr7``
+     - A key start and a window rise swept across each other, and the
+       enable key meeting the window rise. One owner wins every time and
+       no two runs overlap.
+     - DR7; Sequencer, Run arbiter
+   * - ``rts_supply``
+     - A rail leaving its window during a slice disables the scheduler. A
+       new key enables it again with the item's resume address kept.
+     - Run-time scheduler, Interactions
+   * - ``rts_warm``
+     - Warm reset at a random point of a transparent slice. The cut word is
+       restored, a read of it waits at the functional port, and the
+       scheduler comes back disabled and cleared.
+     - Run-time scheduler, Interactions; DR1
+   * - ``lbist_sw``
+     - Keyed software run of one domain and of a pair, with signatures and
+       port activity against the model. Both builds.
+     - Logic self-test, Runs, Signature compare and Unit ports
+   * - ``lbist_stuck``
+     - A stuck-at in the circuit under test fails a software run of its
+       domain alone and beside a good one, and the LOGIC stage of a POST.
+       Both builds.
+     - Logic self-test, Signature compare and Results and fault events
+   * - ``lbist_modes``
+     - Continue, preload and interval count, and a preloaded timeout that
+       fails fatally through the exit path with an 8-cycle domain reset.
+       Both builds.
+     - Logic self-test, Runs and Isolation
+   * - ``lbist_wrong_key``
+     - A wrong key in mid-shift, then a continue that still meets the
+       golden. Both builds.
+     - Logic self-test, Runs; Sequencer, Stops
+   * - ``lbist_idle``
+     - Idle cycles 0 and 7 on each side of one and two capture pulses. Both
+       builds.
+     - Logic self-test, Timeline
+   * - ``lbist_diag``
+     - A diagnostic run names the failing interval. A domain pair or more
+       than 16 intervals is refused at start with nothing isolated. Both
+       builds.
+     - DR5
+   * - ``lbist_selfcheck``
+     - Compare self-check with and without fault insertion, and fault
+       insertion on a software run, which fails the first compare only.
+       Both builds.
+     - Logic self-test, Signature compare
+   * - ``lbist_sig_access``
+     - Signatures read only when done, errors and ignored table writes
+       while busy, and W1C of ``FAIL``, ``FAIL_SEG`` and ``FAIL_DOM``. Both
+       builds.
+     - Logic self-test, Registers, window 6 and window 7
+   * - ``lbist_late_ack``
+     - An exit before the acknowledge only withdraws the request, a late
+       acknowledge still gets the domain reset, and a normal run
+       afterwards passes. Both builds.
+     - R2-2
+   * - ``lbist_iso_timeout``
+     - A domain that never acknowledges isolation fails the run with the
+       isolation timeout code and its fault event. Both builds.
+     - Logic self-test, Isolation and Results and fault events
+   * - ``lbist_post``
+     - POST with the LOGIC stage alone on the reset program. Both builds
+       on short chains, and both builds again on the 200-flop chains of
+       the reset goldens with a longer watchdog.
+     - Logic self-test, Reset contents; Sequencer, Normal operation
+   * - ``lbist_preempt``
+     - Slices preempted on either launch-on-capture pulse and resumed to a
+       passing segment.
+     - Logic self-test, Timeline; Run-time scheduler, Preemption
+   * - ``lbist_dr2``
+     - Software use of a preempted lane restarts the slice's segment, which
+       then passes. A software continue on a lane that a slice used last is
+       refused.
+     - DR2
+   * - ``lbist_dr4``
+     - Armed fault insertion does not reach a slice.
+     - DR4
+   * - ``lbist_dr6``
+     - Service slices with low-power records pass against their own
+       goldens.
+     - DR6
+   * - ``lbist_warm_slice``
+     - Warm reset in a slice. Clamps and request are held, the exit path
+       then runs with its domain reset, and a run requested once the bank
+       is ready waits for the release.
+     - R2-1
+   * - ``lbist_timeline``
+     - Gaps between shift phases for several domain sets and for a
+       continue from the shadow. Both builds. This is a known failure,
+       since its gap checks disagree with the design between intervals,
+       at segment ends and before the first load shift of a continue.
+     - Logic self-test, Timeline
+   * - ``lbist_chain_len``
+     - Chain lengths 1, 37 and 256 on plain 256-flop chains, alone and
+       paired, and preempted slices on the shortest and longest chains.
+     - Logic self-test, Pattern source and compactor
+   * - ``post_full_pass``
+     - Strap POST with every engine passing while the boot software
+       programs the later stages during SUP, then a keyed POST with
+       monitoring suspended and every clock still monitored. Both builds.
+     - Sequencer, Normal operation; DR8
+   * - ``post_full_rail``
+     - A rail out of its window fails SUP, and every later stage records
+       ABORTED. Both builds.
+     - Sequencer, Normal operation; Supply digest, SUP run
+   * - ``post_full_clock``
+     - Clock 0 never locks, so CLK is DEGRADED and the later stages run on
+       the reference oscillator. Both builds.
+     - Clock monitor, Fallback request; Sequencer, Normal operation
+   * - ``post_full_mem``
+     - A stuck-at cell fails MEM with its failure map and log, and LOGIC
+       is skipped. Both builds.
+     - Sequencer, Stages and engines; Memory test, Run and result
+   * - ``post_full_logic``
+     - A stuck-at in the circuit under test fails LOGIC on its signature.
+       Both builds.
+     - Logic self-test, Signature compare; Sequencer, Normal operation
+   * - ``post_full_image``
+     - A corrupt image fails IMG, which is recorded last from the pending
+       slot. Both builds.
+     - Result bank; Boot-image reader, Results
+   * - ``post_full_dr3_supply``
+     - IMG fails its CRC, then a rail leaves its window while LOGIC runs.
+       Both builds.
+     - DR3
+   * - ``post_full_dr3_warm``
+     - IMG fails its CRC, then a warm reset lands while LOGIC runs. The
+       strap POST that follows the recovery is stopped in SUP and the
+       whole bank is compared. Both builds.
+     - DR3; R2-6
 
 Cover points
 ------------
@@ -216,14 +602,60 @@ Every test prints the figures it checks as ``FIGURE name = value``:
 and per read (3), the first transfer after each reset (6), and the length
 of every POST against the model's window.
 
-Not yet covered
----------------
+Unit testbenches and the budget run
+-----------------------------------
 
-- A W1C ignored while the cause is still active needs a source whose
-  cause persists, which only mb_sup and mb_clk provide. No top-level test
-  drives such a cause yet.
-- The review rows DR1, DR2, DR4 to DR11 and R2-1, R2-2, R2-4 and R2-5 need
-  top-level tests that run the engines and the scheduler.
-- POST with passing engines, the clock mux and the fallback request. The
-  strap POST runs the reset configuration, which starts mb_clk after SUP
-  passes, so the tests stop it in SUP until mb_clk is in ``mb_top``.
+Each unit testbench drives one engine through its register bus and
+engine handshake and checks it against a model of its own. ``make unit``
+runs both testbenches in both builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Testbench
+     - Covers
+     - Answers
+   * - ``tb_mbist``
+     - The memory-test engine with its collars, failure log and macros,
+       and a scoreboard of functional traffic. Clean runs of four lanes in
+       parallel, faults with and without row-fast addressing, log
+       overflow, the power
+       budget, programmed microcode, transparent runs, a warm reset at
+       every cycle of the transparent element and in mid-March, and an
+       abort.
+     - Memory test; DR1; R2-4
+   * - ``tb_lbist``
+     - The logic-test engine with its pattern source, compactor and
+       reference circuit in every domain, against a model of the pattern
+       source and compactor. POST and software runs, service segments
+       with low-power records, abort and continue, configuration errors,
+       a diagnostic run, self-check and fault insertion, preempted slices,
+       isolation and run timeouts, and warm reset while isolated. A
+       monitor checks the order of every scan-enable low window.
+     - Logic self-test; R2-1; R2-2
+
+``tb_lbist`` also runs four cases of the logic-test case set in the large
+build and one in the small build, one of them with table reads during the
+run and one with a stuck-at injected in the circuit under test.
+
+``post_budget`` runs the power-on test of the large build in the
+reference configuration, with 200-flop chains, the reset program and a
+1 MiB image. POST must end within 2,500,000 ``clk`` cycles of the release
+of ``rst_ret_n``, with every stage passing and ``err_n_o`` high. The run
+prints the measured length, the model's bounds and the model's figure for
+each stage as ``FIGURE budget_*`` lines. It is run by ``make budget`` rather than the
+regression list because it needs its own image and chain length.
+
+The proofs (``rst_ctrl``, ``flt``, ``col_log``, ``seq_arb`` and
+``seq_walk``) cover the reset order, the fault collector and the safety
+error, the failure log, the run arbiter and the order of the stage
+records. Each mutant names the test or unit run that must kill it.
+
+Open items
+----------
+
+- ``lbist_timeline`` fails in both builds. Its gap checks disagree with
+  the design, while signatures, counts and the exit path are right.
+- Line and branch coverage has been measured only over the control-path
+  tests.
