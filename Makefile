@@ -88,6 +88,7 @@ budget:
 # MUTANTS
 mutants:
 	@SIM_CMD='$(call sim_cmd,-f $(RTL_LIST) -f $(TB_LIST),tb_top) +PYTHON=$(PYTHON_RUN)' SIM_SEED_FMT='$(call sim_seed_arg,%s)' \
+	  SIM_BUILD_ERROR='$(sim_build_error)' \
 	  UNIT_CMD='$(call sim_cmd,-f dv/unit/{name}/files.f,tb_{name}) $(call sim_param_arg,BUILD={build}) $(call sim_seed_arg,1)' \
 	  $(PYTHON) scripts/mutants.py run
 

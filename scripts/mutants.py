@@ -211,7 +211,7 @@ def run_one(sim, seed_fmt, work, spec, timeout):
     # A kill is the testbench's own verdict: a failed check, an assertion or
     # its cycle watchdog. A build error or a wall-clock timeout is none.
     if start_mark is None:
-        started = status is not None and "poppy: error" not in log
+        started = status is not None and os.environ.get("SIM_BUILD_ERROR", "error:") not in log
     else:
         started = start_mark in log
     if started and (fail_mark in log or status not in (0, None)):
