@@ -147,14 +147,13 @@ module mb_mbist #(
   wire                    wr_en;
   wire    [          9:0] wr_word;
   wire                    cfg_wr;
-  wire                    log_clr;
+  reg                     log_clr_q;
 
   assign wr_en   = rb_sel_i && rb_wr_i;
   assign wr_word = rb_addr_i[11:2];
   assign cfg_wr  = wr_en && !busy_o;
   // The clear is registered to keep the register-bus decode off the log's
   // entry paths; software sees it before its next transfer can read the log.
-  reg log_clr_q;
   always @(posedge clk or negedge rst_clk_n) begin
     if (!rst_clk_n) begin
       log_clr_q <= 1'b0;
@@ -162,8 +161,6 @@ module mb_mbist #(
       log_clr_q <= wr_en && (wr_word == REG_LOG_STAT) && rb_wdata_i[LOG_CLR];
     end
   end
-
-  assign log_clr = log_clr_q;
 
   always @(posedge clk or negedge rst_clk_n) begin
     if (!rst_clk_n) begin
@@ -719,7 +716,7 @@ module mb_mbist #(
   ) u_log (
       .clk        (clk),
       .rst_n      (rst_clk_n),
-      .clr_i      (log_clr),
+      .clr_i      (log_clr_q),
       .evt_valid_i(ge_valid_q),
       .evt_mem_i  (ge_mem_q),
       .evt_addr_i (ge_addr_q),
