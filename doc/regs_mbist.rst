@@ -224,8 +224,9 @@ it started with. No register returns a read error.
      - Failing bits [71:64] (zero for 64-bit macros)
 
 Log entries ``i`` at or above ``COUNT`` hold stale data. A ``LOG_STAT``
-clear in the same cycle as new miscompares keeps those miscompares as the
-first entries after the clear.
+clear takes effect in the cycle after the write's access cycle.
+Miscompares that reach the log in that cycle are kept as the first
+entries after the clear.
 
 Microcode
 ~~~~~~~~~
