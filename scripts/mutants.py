@@ -134,6 +134,21 @@ def locate(lines, row):
     return found[0] if len(found) == 1 else None
 
 
+def write_mutant(row, source, out):
+    """Writes source with the row's line replaced to out; False if the line is gone."""
+    with open(source) as handle:
+        lines = handle.read().split("\n")
+    number = locate(lines, row)
+    if number is None:
+        print("%s line gone: %s" % (row["id"], row["file"]))
+        return False
+    text = lines[number - 1]
+    lines[number - 1] = text[:len(text) - len(text.lstrip())] + row["new"]
+    with open(out, "w") as handle:
+        handle.write("\n".join(lines))
+    return True
+
+
 def run(args):
     sim = os.environ.get("SIM_CMD")
     seed_fmt = os.environ.get("SIM_SEED_FMT", "")
@@ -152,17 +167,9 @@ def run(args):
         shutil.copytree("rtl", os.path.join(work, "rtl"))
         os.symlink(os.path.abspath("dv"), os.path.join(work, "dv"))
         target = os.path.join(work, row["file"])
-        with open(target) as handle:
-            lines = handle.read().split("\n")
-        number = locate(lines, row)
-        if number is None:
-            print("%s line gone: %s" % (row["id"], row["file"]))
+        if not write_mutant(row, target, target):
             survivors += 1
             continue
-        indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
-        lines[number - 1] = indent + row["new"]
-        with open(target, "w") as handle:
-            handle.write("\n".join(lines))
         tests = [row["test"]] if row["test"] else args.search
         verdict = "NO TEST"
         for spec in tests:
@@ -223,18 +230,8 @@ def run_one(sim, seed_fmt, work, spec, timeout):
 
 def apply(args):
     row = [r for r in rows() if r["id"] == args.id][0]
-    with open(row["file"]) as handle:
-        lines = handle.read().split("\n")
-    number = locate(lines, row)
-    if number is None:
-        print("%s line gone: %s" % (row["id"], row["file"]))
-        return 1
-    indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
-    lines[number - 1] = indent + row["new"]
     os.makedirs(os.path.dirname(args.out) or ".", exist_ok=True)
-    with open(args.out, "w") as handle:
-        handle.write("\n".join(lines))
-    return 0
+    return 0 if write_mutant(row, row["file"], args.out) else 1
 
 
 def main():
