@@ -14,6 +14,7 @@ TB_LIST := dv/tb/tb.f -f dv/checkers/checkers.f
 TEST_LIST := dv/tests/list.txt
 KNOWN_FAIL := dv/tests/known_fail.txt
 BUILDS := 0 1
+TOP_SIM = $(call sim_cmd,-f $(RTL_LIST) -f $(TB_LIST),tb_top) +PYTHON=$(PYTHON_RUN)
 
 .PHONY: check lint elab test unit budget mutants mutants-equiv synth golden fault-coverage clean
 
@@ -48,7 +49,7 @@ elab:
 
 # TESTS
 test:
-	@SIM_CMD='$(call sim_cmd,-f $(RTL_LIST) -f $(TB_LIST),tb_top) +PYTHON=$(PYTHON)' SIM_SEED_FMT='$(call sim_seed_arg,%s)' \
+	@SIM_CMD='$(TOP_SIM)' SIM_SEED_FMT='$(call sim_seed_arg,%s)' \
 	  scripts/regress.sh $(TEST_LIST) $(KNOWN_FAIL)
 
 # UNIT TESTBENCHES (name:top:build[:plusargs separated by commas])
@@ -78,7 +79,7 @@ unit:
 budget:
 	@mkdir -p $(BUILD)/budget
 	@$(PYTHON) dv/model/crc_cases.py --reference --out $(BUILD)/budget/crc > /dev/null
-	@$(call sim_cmd,-f $(RTL_LIST) -f $(TB_LIST),tb_top) +define+MB_TB_BUILD=0 +define+MB_TB_CHAIN_LEN=200 \
+	@$(TOP_SIM) +define+MB_TB_BUILD=0 +define+MB_TB_CHAIN_LEN=200 \
 	  $(call sim_seed_arg,1) +TEST=post_budget +IMG_CASES=$(BUILD)/budget/crc +WATCHDOG=3000000 \
 	  > $(BUILD)/budget/run.log 2>&1; status=$$?; \
 	  grep '^FIGURE budget' $(BUILD)/budget/run.log; \
@@ -87,7 +88,7 @@ budget:
 
 # MUTANTS
 mutants:
-	@SIM_CMD='$(call sim_cmd,-f $(RTL_LIST) -f $(TB_LIST),tb_top) +PYTHON=$(PYTHON_RUN)' SIM_SEED_FMT='$(call sim_seed_arg,%s)' \
+	@SIM_CMD='$(TOP_SIM)' SIM_SEED_FMT='$(call sim_seed_arg,%s)' \
 	  SIM_BUILD_ERROR='$(sim_build_error)' \
 	  UNIT_CMD='$(call sim_cmd,-f dv/unit/{name}/files.f,tb_{name}) $(call sim_param_arg,BUILD={build}) $(call sim_seed_arg,1)' \
 	  $(PYTHON) scripts/mutants.py run
