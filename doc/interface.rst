@@ -375,7 +375,8 @@ so software cannot make a fatal fault non-fatal.
    * - 2
      - ``MB_SRC_WDOG``
      - yes
-     - A stage watchdog of mb_seq
+     - A stage watchdog of mb_seq, or an engine that did not end within
+       the abort limit (``MB_CODE_ENG_HUNG``, item = engine)
    * - 3
      - ``MB_SRC_SUP``
      - yes
@@ -411,7 +412,8 @@ so software cannot make a fatal fault non-fatal.
    * - 11
      - ``MB_SRC_LOGIC_CFG``
      - no
-     - An LBIST configuration error
+     - An LBIST configuration error, including a zero seed for a segment
+       that the run will load (``MB_CODE_LB_CFG_SEED``, item = domain)
    * - 12
      - ``MB_SRC_SELFCHK``
      - yes

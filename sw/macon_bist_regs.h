@@ -69,6 +69,7 @@
 #define MB_CODE_ABORT_KEY               0x06u
 #define MB_CODE_ABORT_SUPPLY            0x07u
 #define MB_CODE_ABORT_RESET             0x08u
+#define MB_CODE_ENG_HUNG                0x09u
 #define MB_CODE_SUP_LOW                 0x10u
 #define MB_CODE_SUP_HIGH                0x11u
 #define MB_CODE_SUP_ADC_TO              0x12u
@@ -89,6 +90,7 @@
 #define MB_CODE_LB_CFG_DIAG             0x44u
 #define MB_CODE_LB_CFG_OWNER            0x45u
 #define MB_CODE_LB_CFG                  0x46u
+#define MB_CODE_LB_CFG_SEED             0x47u
 #define MB_CODE_SELFCHK                 0x48u
 #define MB_CODE_IMG_CRC                 0x50u
 #define MB_CODE_IMG_BUS                 0x51u
