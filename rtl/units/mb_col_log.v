@@ -42,9 +42,11 @@ module mb_col_log #(
 
   reg     [  POS_W-1:0] pos          [0:NLANE-1];
   reg     [  NLANE-1:0] keep;
-  reg     [  CNT_W-1:0] base;
-  reg     [  POS_W-1:0] total;
+  reg     [  POS_W-1:0] ahead;
+  reg     [  POS_W-1:0] held_pos;
+  reg     [  POS_W-1:0] held_total;
   reg     [  POS_W-1:0] lost;
+  reg     [  CNT_W-1:0] count_d;
   reg     [  NBANK-1:0] bank_we;
   reg     [        1:0] bank_waddr   [0:NBANK-1];
   reg     [ENTRY_W-1:0] bank_wdata   [0:NBANK-1];
@@ -61,21 +63,33 @@ module mb_col_log #(
   integer               b;
 
   // SLOT ASSIGNMENT
+  // Places are counted from the held count and from zero side by side, and the clear
+  // only picks between them at the end, to keep it off the adders. After a clear the
+  // events of one cycle always fit, so nothing is lost then.
   always @(*) begin
-    base  = clr_i ? {CNT_W{1'b0}} : count_o;
-    total = {1'b0, base};
+    ahead = {POS_W{1'b0}};
     keep  = {NLANE{1'b0}};
     lost  = {POS_W{1'b0}};
     for (l = 0; l < NLANE; l = l + 1) begin
-      pos[l] = total;
+      held_pos = {1'b0, count_o} + ahead;
+      pos[l]   = clr_i ? ahead : held_pos;
       if (evt_valid_i[l]) begin
-        if (total < DEPTH[POS_W-1:0]) begin
+        if (clr_i || held_pos < DEPTH[POS_W-1:0]) begin
           keep[l] = 1'b1;
-        end else begin
+        end
+        if (held_pos >= DEPTH[POS_W-1:0]) begin
           lost = lost + 1'b1;
         end
-        total = total + 1'b1;
+        ahead = ahead + 1'b1;
       end
+    end
+    held_total = {1'b0, count_o} + ahead;
+    if (clr_i) begin
+      count_d = ahead[CNT_W-1:0];
+    end else if (held_total > DEPTH[POS_W-1:0]) begin
+      count_d = DEPTH[CNT_W-1:0];
+    end else begin
+      count_d = held_total[CNT_W-1:0];
     end
   end
 
@@ -143,7 +157,7 @@ module mb_col_log #(
   assign rd_data_o = bank_rdata[rd_bank_q];
 
   // COUNT AND OVERFLOW
-  assign overflow_sum = {1'b0, clr_i ? {OVF_W{1'b0}} : overflow_o} + {{(OVF_W + 1 - POS_W) {1'b0}}, lost};
+  assign overflow_sum = {1'b0, overflow_o} + {{(OVF_W + 1 - POS_W) {1'b0}}, lost};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -151,8 +165,14 @@ module mb_col_log #(
       overflow_o <= {OVF_W{1'b0}};
       rd_bank_q  <= 2'd0;
     end else begin
-      count_o    <= (total > DEPTH[POS_W-1:0]) ? DEPTH[CNT_W-1:0] : total[CNT_W-1:0];
-      overflow_o <= overflow_sum[OVF_W] ? {OVF_W{1'b1}} : overflow_sum[OVF_W-1:0];
+      count_o <= count_d;
+      if (clr_i) begin
+        overflow_o <= {OVF_W{1'b0}};
+      end else if (overflow_sum[OVF_W]) begin
+        overflow_o <= {OVF_W{1'b1}};
+      end else begin
+        overflow_o <= overflow_sum[OVF_W-1:0];
+      end
       if (rd_en_i) begin
         rd_bank_q <= rd_entry_i[1:0];
       end
