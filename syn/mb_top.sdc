@@ -1,13 +1,20 @@
-# Clocks of the large build: clk 96 MHz, clk_ref 16 MHz, monitored clocks up to 200 MHz.
+# Clocks: clk 96 MHz, clk_ref 16 MHz, monitored clocks up to 200 MHz.
 create_clock -name clk -period 10.417 [get_ports clk]
 create_clock -name clk_ref -period 62.5 [get_ports clk_ref]
-create_clock -name mclk0 -period 5.0 [get_ports {mclk_i[0]}]
-create_clock -name mclk1 -period 5.0 [get_ports {mclk_i[1]}]
-create_clock -name mclk2 -period 5.0 [get_ports {mclk_i[2]}]
-create_clock -name mclk3 -period 5.0 [get_ports {mclk_i[3]}]
+
+# The large build monitors four clocks and the small build two, so only the
+# monitored clock ports that exist get a clock.
+set monitored_groups {}
+foreach index {0 1 2 3} {
+  set port [get_ports -quiet "mclk_i\[$index\]"]
+  if {[llength $port] != 0} {
+    create_clock -name mclk$index -period 5.0 $port
+    lappend monitored_groups -group mclk$index
+  }
+}
 
 # Every crossing goes through a synchronizer or a toggle handshake.
-set_clock_groups -asynchronous -group {clk} -group {clk_ref} -group {mclk0} -group {mclk1} -group {mclk2} -group {mclk3}
+set_clock_groups -asynchronous -group {clk} -group {clk_ref} {*}$monitored_groups
 
 # Ports on clk: a third of the period outside, at least 0.2 ns hold.
 set clk_inputs [get_ports {post_en_i psel_i penable_i pwrite_i paddr_i* pwdata_i* pstrb_i* pprot_i* hready_i hresp_i hrdata_i* adc_done_i adc_data_i* scan_out_i* fn_valid_i* fn_we_i* fn_addr_i* fn_wdata_i* fn_wmask_i* ram_rdata_i* rts_win_i}]
