@@ -8,9 +8,14 @@ read_lef -tech $kit/lef/sg13g2_tech.lef
 read_lef -library $kit/lef/sg13g2_stdcell.lef
 
 # FILE LIST
+switch -- $build {
+  0 { set list_file rtl/mb_large.f; set clocks {clk clk_ref mclk0 mclk1 mclk2 mclk3} }
+  1 { set list_file rtl/mb_small.f; set clocks {clk clk_ref mclk0 mclk1} }
+  default { puts "synth: unknown build $build"; exit 1 }
+}
 set sources {}
 set incdirs {}
-set list [open rtl/mb_large.f]
+set list [open $list_file]
 foreach line [split [read $list] "\n"] {
   set line [string trim $line]
   if {$line eq "" || [string match "#*" $line]} continue
@@ -32,7 +37,43 @@ write_netlist $out/mb_top.v
 report_results
 report_cell_usage
 report_design_area
-foreach clock {clk clk_ref mclk0 mclk1 mclk2 mclk3} {
-  puts "worst path to registers of $clock"
-  report_checks -to [get_clocks $clock] -format end -path_count 1
+report_results > $out/results.rpt
+report_cell_usage > $out/cells.rpt
+
+# SETUP CHECK PER CLOCK
+# A clock that is missing, or a report without a slack, fails the run like a
+# negative slack does.
+set defined {}
+foreach clock [all_clocks] {
+  lappend defined [get_name $clock]
 }
+set failures {}
+foreach clock $clocks {
+  if {[lsearch -exact $defined $clock] < 0} {
+    lappend failures "clock $clock is not defined"
+    continue
+  }
+  set report $out/timing_$clock.rpt
+  report_checks -to [get_clocks $clock] -format end -path_count 1 -as_given > $report
+  report_checks -to [get_clocks $clock] -format full -as_given > $out/path_$clock.rpt
+  set handle [open $report]
+  set text [read $handle]
+  close $handle
+  if {![regexp {slack (-?[0-9.]+)} $text -> slack]} {
+    lappend failures "no timed path to registers of $clock"
+    continue
+  }
+  puts "worst setup slack of $clock: $slack"
+  puts -nonewline $text
+  if {$slack < 0} {
+    lappend failures "clock $clock misses setup by [expr {-$slack}] ns"
+  }
+}
+
+if {[llength $failures] != 0} {
+  foreach failure $failures {
+    puts "synth: build $build: $failure"
+  }
+  exit 1
+}
+puts "synth: build $build meets setup on [join $clocks {, }]"
