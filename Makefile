@@ -105,9 +105,12 @@ mutants-equiv:
 	done
 
 # SYNTHESIS
+# Both builds at the slow corner, each netlist in $(BUILD)/synth/b<build>/mb_top.v.
 synth:
-	@mkdir -p $(BUILD)/synth
-	$(call synth_cmd,0,$(BUILD)/synth)
+	@fail=0; for b in $(BUILDS); do \
+	  echo "synthesis, build $$b"; \
+	  $(call synth_cmd,$$b,$(BUILD)/synth/b$$b) || fail=1; \
+	done; exit $$fail
 
 # INDEPENDENT MODEL
 # Regenerates the golden include and the logic-test cases from the Python model.
