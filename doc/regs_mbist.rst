@@ -385,9 +385,10 @@ memory's test ends, which takes about 41 K cycles with March C-.
 Ready falls before the first test request of a lane reaches the collar.
 
 Test requests reach the collar three cycles after the lane issues them
-and the macro one cycle later. A test read is compared in the second
-cycle after the macro returns its data, and a miscompare enters the log
-(``LOG_STAT.COUNT`` changes) six cycles after the data was returned.
+and the macro one cycle later. A test read is compared in the cycle
+after the macro returns its data, from the read register. The group fail
+mux of the engine registers the miscompare, and it enters the log
+(``LOG_STAT.COUNT`` changes) three cycles after the data was returned.
 The collar never selects the macro while the freeze is high, so the macro
 takes no access after the freeze rises except one already presented in
 that cycle.

@@ -6,7 +6,7 @@ localparam int MEM_MARCH_C_LEN = 6;
 localparam int MEM_GAP_CYCLES = 40;  // allowance per memory beyond its operations
 localparam int MEM_CFG_DONE_CYCLES = 3;  // start to done of a configuration error
 localparam int MEM_TR_WORD_CYCLES = 7;
-localparam int MEM_LOG_LATENCY = 6;  // macro data to LOG_STAT.COUNT
+localparam int MEM_LOG_LATENCY = 3;  // macro data to LOG_STAT.COUNT
 
 // RUN-TIME SCHEDULER
 localparam int RTS_REQ_CYCLES = 4;  // window seen open to rts_req_o

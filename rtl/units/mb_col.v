@@ -3,8 +3,7 @@ module mb_col #(
     parameter integer AW = 12,
     parameter integer DW = 64,
     parameter integer ELEM_W = 3,
-    parameter integer OP_W = 3,
-    parameter integer OR_GROUP = 8
+    parameter integer OP_W = 3
 ) (
     input  wire              clk,
     input  wire              rst_clk_n,
@@ -35,11 +34,11 @@ module mb_col #(
     input  wire              tst_trn_i,
     input  wire              tst_inv_i,
     input  wire              tst_cap_i,
-    output reg               fail_valid_o,
-    output reg  [    AW-1:0] fail_addr_o,
-    output reg  [ELEM_W-1:0] fail_elem_o,
-    output reg  [  OP_W-1:0] fail_op_o,
-    output reg  [    DW-1:0] fail_bits_o,
+    output wire              fail_valid_o,
+    output wire [    AW-1:0] fail_addr_o,
+    output wire [ELEM_W-1:0] fail_elem_o,
+    output wire [  OP_W-1:0] fail_op_o,
+    output wire [    DW-1:0] fail_bits_o,
     output wire              dirty_o
 );
 
@@ -47,9 +46,6 @@ module mb_col #(
   /* verilator lint_off UNUSEDPARAM */
   `include "mb_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
-
-  localparam integer NPART = (DW + OR_GROUP - 1) / OR_GROUP;
-  localparam integer PAD_W = NPART * OR_GROUP;
 
   // RETAINED RESTORE RECORD
   reg               dirty_q;
@@ -165,24 +161,11 @@ module mb_col #(
   reg     [    AW-1:0] addr_s2;
   reg     [ELEM_W-1:0] elem_s2;
   reg     [  OP_W-1:0] op_s2;
-  reg                  cmp_s3;
-  reg     [    DW-1:0] diff_s3;
-  reg     [    AW-1:0] addr_s3;
-  reg     [ELEM_W-1:0] elem_s3;
-  reg     [  OP_W-1:0] op_s3;
-  reg                  cmp_s4;
-  reg     [ NPART-1:0] part_s4;
-  reg     [    DW-1:0] diff_s4;
-  reg     [    AW-1:0] addr_s4;
-  reg     [ELEM_W-1:0] elem_s4;
-  reg     [  OP_W-1:0] op_s4;
 
   wire                 rd_go;
-  wire    [ PAD_W-1:0] diff_pad;
-  integer              p;
+  wire    [    DW-1:0] diff;
 
-  assign rd_go    = req_cs_q && !req_we_q;
-  assign diff_pad = {{(PAD_W - DW) {1'b0}}, diff_s3};
+  assign rd_go = req_cs_q && !req_we_q;
 
   always @(posedge clk or negedge rst_clk_n) begin
     if (!rst_clk_n) begin
@@ -200,17 +183,6 @@ module mb_col #(
       addr_s2     <= {AW{1'b0}};
       elem_s2     <= {ELEM_W{1'b0}};
       op_s2       <= {OP_W{1'b0}};
-      cmp_s3      <= 1'b0;
-      diff_s3     <= {DW{1'b0}};
-      addr_s3     <= {AW{1'b0}};
-      elem_s3     <= {ELEM_W{1'b0}};
-      op_s3       <= {OP_W{1'b0}};
-      cmp_s4      <= 1'b0;
-      part_s4     <= {NPART{1'b0}};
-      diff_s4     <= {DW{1'b0}};
-      addr_s4     <= {AW{1'b0}};
-      elem_s4     <= {ELEM_W{1'b0}};
-      op_s4       <= {OP_W{1'b0}};
     end else begin
       // macro access cycle
       fn_s1   <= rd_go && req_fn_q;
@@ -232,44 +204,20 @@ module mb_col #(
       addr_s2     <= addr_s1;
       elem_s2     <= elem_s1;
       op_s2       <= op_s1;
-
-      // compare
-      cmp_s3      <= cmp_s2;
-      diff_s3     <= rdata_q ^ exp_s2;
-      addr_s3     <= addr_s2;
-      elem_s3     <= elem_s2;
-      op_s3       <= op_s2;
-
-      // partial OR
-      cmp_s4      <= cmp_s3;
-      for (p = 0; p < NPART; p = p + 1) begin
-        part_s4[p] <= |diff_pad[p*OR_GROUP+:OR_GROUP];
-      end
-      diff_s4 <= diff_s3;
-      addr_s4 <= addr_s3;
-      elem_s4 <= elem_s3;
-      op_s4   <= op_s3;
     end
   end
 
   assign fn_rdata_o = rdata_q;
 
   // FAIL EVENT
-  always @(posedge clk or negedge rst_clk_n) begin
-    if (!rst_clk_n) begin
-      fail_valid_o <= 1'b0;
-      fail_addr_o  <= {AW{1'b0}};
-      fail_elem_o  <= {ELEM_W{1'b0}};
-      fail_op_o    <= {OP_W{1'b0}};
-      fail_bits_o  <= {DW{1'b0}};
-    end else begin
-      fail_valid_o <= cmp_s4 && (|part_s4);
-      fail_addr_o  <= addr_s4;
-      fail_elem_o  <= elem_s4;
-      fail_op_o    <= op_s4;
-      fail_bits_o  <= diff_s4;
-    end
-  end
+  // The compare and its OR tree fit in the cycle after the read register, and the
+  // event is registered by the group fail mux of the engine.
+  assign diff         = rdata_q ^ exp_s2;
+  assign fail_valid_o = cmp_s2 && (|diff);
+  assign fail_addr_o  = addr_s2;
+  assign fail_elem_o  = elem_s2;
+  assign fail_op_o    = op_s2;
+  assign fail_bits_o  = diff;
 
   // RESTORE RECORD
   // These flops sit on the power-on reset and change only while the freeze is low,
