@@ -11,8 +11,9 @@ first. The lanes run in parallel under a power budget.
 
 Every macro sits behind a collar (mb_col). The collar multiplexes the
 functional port and the test lane onto one request register that drives
-the macro, registers the macro read data, and compares test reads against
-the expected data carried with each request. Miscompares go to a
+the macro, and registers the macro read data. For a test read the read
+register takes the difference from the expected data carried with the
+request instead. Miscompares go to a
 16-entry failure log (mb_col_log) that software reads through window 5.
 
 We start the engine only through the run arbiter (engine handshake of
@@ -385,10 +386,11 @@ memory's test ends, which takes about 41 K cycles with March C-.
 Ready falls before the first test request of a lane reaches the collar.
 
 Test requests reach the collar three cycles after the lane issues them
-and the macro one cycle later. A test read is compared in the cycle
-after the macro returns its data, from the read register. The group fail
-mux of the engine registers the miscompare, and it enters the log
-(``LOG_STAT.COUNT`` changes) three cycles after the data was returned.
+and the macro one cycle later. A test read is compared as the macro
+returns its data, and the read register holds the failing bits in the
+next cycle. The group fail mux of the engine registers the miscompare,
+and it enters the log (``LOG_STAT.COUNT`` changes) three cycles after
+the data was returned.
 The collar never selects the macro while the freeze is high, so the macro
 takes no access after the freeze rises except one already presented in
 that cycle.

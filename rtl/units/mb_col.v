@@ -157,13 +157,11 @@ module mb_col #(
   reg     [  OP_W-1:0] op_s1;
   reg     [    DW-1:0] rdata_q;
   reg                  cmp_s2;
-  reg     [    DW-1:0] exp_s2;
   reg     [    AW-1:0] addr_s2;
   reg     [ELEM_W-1:0] elem_s2;
   reg     [  OP_W-1:0] op_s2;
 
   wire                 rd_go;
-  wire    [    DW-1:0] diff;
 
   assign rd_go = req_cs_q && !req_we_q;
 
@@ -179,7 +177,6 @@ module mb_col #(
       rdata_q     <= {DW{1'b0}};
       fn_rvalid_o <= 1'b0;
       cmp_s2      <= 1'b0;
-      exp_s2      <= {DW{1'b0}};
       addr_s2     <= {AW{1'b0}};
       elem_s2     <= {ELEM_W{1'b0}};
       op_s2       <= {OP_W{1'b0}};
@@ -194,13 +191,14 @@ module mb_col #(
       elem_s1 <= req_elem_q;
       op_s1   <= req_op_q;
 
-      // read data register
-      if (fn_s1 || cmp_s1) begin
+      // read data register, which takes the failing bits of a test read
+      if (fn_s1) begin
         rdata_q <= ram_rdata_i;
+      end else if (cmp_s1) begin
+        rdata_q <= ram_rdata_i ^ exp_s1;
       end
       fn_rvalid_o <= fn_s1;
       cmp_s2      <= cmp_s1;
-      exp_s2      <= exp_s1;
       addr_s2     <= addr_s1;
       elem_s2     <= elem_s1;
       op_s2       <= op_s1;
@@ -210,14 +208,13 @@ module mb_col #(
   assign fn_rdata_o = rdata_q;
 
   // FAIL EVENT
-  // The compare and its OR tree fit in the cycle after the read register, and the
+  // The OR of the failing bits fits in the cycle after the read register, and the
   // event is registered by the group fail mux of the engine.
-  assign diff         = rdata_q ^ exp_s2;
-  assign fail_valid_o = cmp_s2 && (|diff);
+  assign fail_valid_o = cmp_s2 && (|rdata_q);
   assign fail_addr_o  = addr_s2;
   assign fail_elem_o  = elem_s2;
   assign fail_op_o    = op_s2;
-  assign fail_bits_o  = diff;
+  assign fail_bits_o  = rdata_q;
 
   // RESTORE RECORD
   // These flops sit on the power-on reset and change only while the freeze is low,
