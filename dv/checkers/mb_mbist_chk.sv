@@ -98,11 +98,11 @@ bind mb_mbist mb_mbist_chk #(
     .busy      (busy_o),
     .done      (done_o),
     .result    (result_o),
-    .own       (lane_own),
-    .weight    (weight_q),
-    .budget    (budget_q),
-    .held_sum  (u_pwr.sum_q),
-    .fail_valid(fail_valid),
+    .own       (u_dispatch.lane_own),
+    .weight    (weight),
+    .budget    (budget),
+    .held_sum  (u_dispatch.u_pwr.sum_q),
+    .fail_valid(col_fail),
     .log_count (log_count),
     .ram_cs    (ram_cs_o)
 );

@@ -4,6 +4,8 @@ rtl/units/mb_col.v
 rtl/units/mb_col_log.v
 rtl/units/mb_mbist_pwr.v
 rtl/units/mb_mbist_lane.v
+rtl/units/mb_mbist_regs.v
+rtl/units/mb_mbist_dispatch.v
 rtl/units/mb_mbist.v
 dv/checkers/mb_col_chk.sv
 dv/checkers/mb_mbist_chk.sv

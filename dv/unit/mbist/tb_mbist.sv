@@ -886,7 +886,7 @@ module tb_mbist #(
           break;
         end
       end
-      if (u_dut.g_col[3].u_col.dirty_q)
+      if (u_dut.u_dispatch.g_col[3].u_col.dirty_q)
         fail($sformatf("reset at offset %0d: word still dirty", offset));
       fn_responses[3] = 0;
     end
