@@ -23,7 +23,7 @@ elab_cmd = $(SYN) lint --top mb_top --rules chip --no-latches -G BUILD=$(1) -f r
 # Fails on negative setup slack, a missing timing report or a constraint that
 # did not apply (SDC warnings).
 synth_cmd = ( mkdir -p $(2) && { $(SYN) tools/synth.tcl $(1) $(2) > $(2)/synth.log 2>&1; status=$$?; \
-  grep -E '^(cells|registers|area|worst setup slack|synth:)' $(2)/synth.log; \
+  grep -E '^(cells|registers|area|worst (setup slack|path)|synth:)' $(2)/synth.log; \
   if grep 'Warning: \[SDC-' $(2)/synth.log; then status=1; fi; \
   [ $$status -eq 0 ] || echo "synthesis of build $(1) failed, see $(2)/synth.log"; \
   exit $$status; } )

@@ -54,7 +54,7 @@ foreach clock $clocks {
     continue
   }
   set report $out/timing_$clock.rpt
-  report_checks -to [get_clocks $clock] -format end -path_count 1 -as_given > $report
+  report_checks -to [get_clocks $clock] -format end -path_count 20 -as_given > $report
   report_checks -to [get_clocks $clock] -format full -as_given > $out/path_$clock.rpt
   set handle [open $report]
   set text [read $handle]
@@ -63,8 +63,18 @@ foreach clock $clocks {
     lappend failures "no timed path to registers of $clock"
     continue
   }
+
+  # logic depth of the worst path: its cells less the launching register
+  set handle [open $out/path_$clock.rpt]
+  set path [read $handle]
+  close $handle
+  if {![regexp {Startpoint ([^,\s]+)} $path -> start] || ![regexp {Endpoint ([^,\s]+)} $path -> end]} {
+    lappend failures "no path report for $clock"
+    continue
+  }
+  set depth [expr {[regexp -all -line {\-> } $path] - 1}]
   puts "worst setup slack of $clock: $slack"
-  puts -nonewline $text
+  puts "worst path of $clock: $start to $end, $depth cells of logic"
   if {$slack < 0} {
     lappend failures "clock $clock misses setup by [expr {-$slack}] ns"
   }
