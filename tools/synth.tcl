@@ -29,6 +29,11 @@ close $list
 read_slang -top mb_top -G BUILD=$build {*}$incdirs {*}$sources
 read_sdc syn/mb_top.sdc
 
+# gatesyn builds to its own estimate of the layout, while the check below times
+# ideal clocks with wires by fan-out alone. Paths that the estimate called met
+# came out up to 0.9 ns late in that check, so the estimate gets a 5% late derate.
+set_layout_estimate -figures {derate 0.05}
+
 set_thread_count 2
 synthesize
 write_netlist $out/mb_top.v
