@@ -27,3 +27,10 @@ synth_cmd = ( mkdir -p $(2) && { $(SYN) tools/synth.tcl $(1) $(2) > $(2)/synth.l
   if grep 'Warning: \[SDC-' $(2)/synth.log; then status=1; fi; \
   [ $$status -eq 0 ] || echo "synthesis of build $(1) failed, see $(2)/synth.log"; \
   exit $$status; } )
+
+# GATE-LEVEL SIMULATION
+# $(call gate_sim_cmd,NETLIST): the testbench around a synthesized netlist,
+# with the kit's cell models, no timing and no bound checkers
+GATE_CELL_MODELS = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
+gate_sim_cmd = $(SIM) sim --timescale 1ns/1ps --cache $(BUILD)/simcache -nospecify +define+MB_TB_GATE \
+  -v $(GATE_CELL_MODELS)/sg13g2_stdcell.v -v $(GATE_CELL_MODELS)/sg13g2_udp.v $(1) -f dv/tb/tb.f --top tb_top
