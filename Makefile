@@ -16,7 +16,7 @@ KNOWN_FAIL := dv/tests/known_fail.txt
 BUILDS := 0 1
 TOP_SIM = $(call sim_cmd,-f $(RTL_LIST) -f $(TB_LIST),tb_top) +PYTHON=$(PYTHON_RUN)
 
-.PHONY: check lint elab test unit budget mutants mutants-equiv synth golden fault-coverage clean
+.PHONY: check lint elab test unit budget mutants mutants-equiv synth gate golden fault-coverage clean
 
 # Coverage is run apart (make coverage): its Verilator models take about a
 # quarter of an hour each to compile, see the README's known issues.
@@ -111,6 +111,21 @@ synth:
 	  echo "synthesis, build $$b"; \
 	  $(call synth_cmd,$$b,$(BUILD)/synth/b$$b) || fail=1; \
 	done; exit $$fail
+
+# GATE LEVEL
+# The synthesized netlist of each build runs the tests of GATE_LIST, from an
+# unknown start state, without the bound checkers (they look inside the RTL).
+GATE_LIST := dv/tests/gate_list.txt
+
+gate:
+	@mkdir -p $(BUILD)/gate
+	@for b in $(BUILDS); do \
+	  netlist=$(BUILD)/synth/b$$b/mb_top.v; \
+	  [ -f $$netlist ] || { echo "gate: no netlist $$netlist, run make synth first"; exit 1; }; \
+	  awk -v b=$$b '$$1 !~ /^#/ && $$2 == b' $(GATE_LIST) > $(BUILD)/gate/list.b$$b; \
+	  BUILD=$(BUILD)/gate SIM_CMD='$(call gate_sim_cmd,'$$netlist') +PYTHON=$(PYTHON_RUN)' \
+	    SIM_SEED_FMT='$(call sim_seed_arg,%s)' scripts/regress.sh $(BUILD)/gate/list.b$$b || exit 1; \
+	done
 
 # INDEPENDENT MODEL
 # Regenerates the golden include and the logic-test cases from the Python model.

@@ -281,9 +281,14 @@ module tb_top;
   wire  irq;
 
   // DEVICE UNDER TEST
+  // A synthesized netlist has its build fixed and no parameter.
+`ifdef MB_TB_GATE
+  mb_top dut (
+`else
   mb_top #(
       .BUILD(BUILD)
   ) dut (
+`endif
       .clk           (clk),
       .clk_ref       (clk_ref),
       .rst_n         (rst_n),
