@@ -364,9 +364,11 @@ low-power shift ``cg_en_o`` is 01 in pass A and 10 in pass B, and pass B
 starts ``Lmax`` cycles after pass A.
 
 Between intervals and at run start, scan-enable stays high with the
-clocks off while the next record, X-mask or seed is fetched. The gaps,
-measured from the last cycle of one shift phase to the first cycle of the
-next, are:
+clocks off while the next record, X-mask or seed is fetched. The first
+two rows below count the cycles without shift between the last shift
+cycle of one phase and the first shift cycle of the next. The other rows
+give the distance between two events, so an event in cycle ``t`` followed
+by one in cycle ``t + 3`` counts as 3.
 
 .. list-table::
    :header-rows: 1
@@ -394,7 +396,12 @@ next, are:
      - 17
      - 13
 
-A diagnostic run adds the compare at every interval boundary.
+These figures do not depend on which domains the run holds. mb_pm
+serves the domains of a request in the order of their rank in the run,
+not of their number, so a fetch or compare for domain 3 takes as long as
+one for domain 0. A continue that resumes from the shadow restores the
+lanes in the time a reseed takes, so the last row holds for it too. A
+diagnostic run adds the compare at every interval boundary.
 
 The exit path runs the same way for done, failure, stop, abort,
 preemption and timeout. With the engine leaving its run in cycle ``a``
@@ -653,5 +660,5 @@ Records 32 to 63 hold 16 patterns each and are not used. All X-masks are
 zero. With 200-flop chains the POST program takes 8 x (200 + 256 x 207)
 plus 8 x (200 + 256 x 208) shift and capture cycles per pair, plus the
 gaps above, which fits the logic stage budget of 1.71 M cycles for two
-pairs. The unit testbench (plusarg ``+budget``) measures 1,706,807 cycles
+pairs. The unit testbench (plusarg ``+budget``) measures 1,706,785 cycles
 from ``start`` to ``done`` for the large build's POST run.

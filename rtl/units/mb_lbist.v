@@ -83,6 +83,7 @@ module mb_lbist #(
   localparam [2:0] OP_MASK = 3'd2;
   localparam [2:0] OP_CMP = 3'd3;
   localparam [2:0] OP_SELF = 3'd4;
+  localparam [2:0] OP_RESUME = 3'd5;
 
   localparam integer RECORDS = 64;
   localparam integer REC_AW = 6;
@@ -572,19 +573,22 @@ module mb_lbist #(
             lb_evt_code_q[15:8] <= MB_CODE_LB_CFG;
             lb_evt_item_q[15:8] <= 8'd0;
             lb_state_q <= S_EXIT;
-          end else if (lb_off_q == 6'd0) begin
-            pm_req_q <= 1'b1;
-            pm_op_q <= OP_SEED;
-            lb_state_q <= S_SEG_WAIT;
           end else begin
-            lb_restore_q <= lb_dom_run_q;
-            lb_state_q   <= S_FETCH;
+            // A resume from the shadow takes the reseed's time, so the scan
+            // enable settles as long before the first load shift.
+            pm_req_q <= 1'b1;
+            pm_op_q <= (lb_off_q == 6'd0) ? OP_SEED : OP_RESUME;
+            lb_state_q <= S_SEG_WAIT;
           end
         end
 
         S_SEG_WAIT: begin
           if (pm_ack) begin
-            lb_save_q  <= lb_dom_run_q;
+            if (lb_off_q == 6'd0) begin
+              lb_save_q <= lb_dom_run_q;
+            end else begin
+              lb_restore_q <= lb_dom_run_q;
+            end
             lb_state_q <= S_FETCH;
           end
         end

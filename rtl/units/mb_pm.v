@@ -48,6 +48,7 @@ module mb_pm #(
   localparam [2:0] OP_MASK = 3'd2;
   localparam [2:0] OP_CMP = 3'd3;
   localparam [2:0] OP_SELF = 3'd4;
+  localparam [2:0] OP_RESUME = 3'd5;
 
   localparam integer ENTRIES = 16;
   // The small build's goldens differ because its domain has 16 chains.
@@ -56,7 +57,7 @@ module mb_pm #(
   localparam integer WORD_W = 32;
   localparam integer LO_W = (NCHAIN > WORD_W) ? WORD_W : NCHAIN;
   localparam integer HI_W = (NCHAIN > WORD_W) ? NCHAIN - WORD_W : 1;
-  localparam integer ITEM_W = 5;  // {domain, segment, pass}
+  localparam integer ITEM_W = 5;  // {slot, segment, pass}
   localparam integer ITEMS_SELF = 4 * 2 * NDOM - 1;
   localparam integer ITEMS_DOM = NDOM - 1;
   localparam [ITEM_W-1:0] ITEM_LAST_SELF = ITEMS_SELF[ITEM_W-1:0];
@@ -275,25 +276,48 @@ module mb_pm #(
   endgenerate
 
   // SEQUENCER
-  // Items run {domain, segment, pass} for the self-check and {domain} otherwise.
-  assign pm_item_last = (pm_op_q == OP_SELF) ? ITEM_LAST_SELF : ITEM_LAST_DOM;
-  assign pm_item_dom  = (pm_op_q == OP_SELF) ? pm_item_q[4:3] : pm_item_q[1:0];
+  // Items run {slot, segment, pass} for the self-check and {slot} otherwise.
+  // Slot n serves the n-th domain of the request, so the domains of a run
+  // take the first slots and an operation lasts the same whatever they are.
+  wire [1:0] pm_item_slot = (pm_op_q == OP_SELF) ? pm_item_q[4:3] : pm_item_q[1:0];
   assign pm_item_seg  = pm_item_q[2:1];
   assign pm_item_pass = (pm_op_q == OP_SELF) && pm_item_q[0];
-  reg [3:0] pm_dom_all;
+  assign pm_item_last = (pm_op_q == OP_SELF) ? ITEM_LAST_SELF : ITEM_LAST_DOM;
+
+  reg     [3:0] pm_dom_all;
+  reg     [2:0] pm_slot_count;
+  reg     [1:0] pm_slot_dom;
+  reg           pm_slot_used;
+  integer       k;
+
   always @(*) begin
     pm_dom_all = 4'd0;
     pm_dom_all[NDOM-1:0] = pm_dom_q;
+    pm_slot_count = 3'd0;
+    pm_slot_dom = 2'd0;
+    pm_slot_used = 1'b0;
+    for (k = 0; k < 4; k = k + 1) begin
+      if (pm_dom_all[k]) begin
+        if (pm_slot_count == {1'b0, pm_item_slot}) begin
+          pm_slot_dom  = k[1:0];
+          pm_slot_used = 1'b1;
+        end
+        pm_slot_count = pm_slot_count + 3'd1;
+      end
+    end
   end
 
-  assign pm_item_used = pm_dom_all[pm_item_dom];
+  assign pm_item_dom = pm_slot_dom;
+  assign pm_item_used = pm_slot_used;
   assign pm_issue = pm_active_q && !pm_rb_table_rd && pm_item_used;
 
   always @(*) begin
     case (pm_op_q)
       OP_MASK: pm_seq_entry = {pm_item_dom, pm_xsel_q};
       OP_SELF: pm_seq_entry = {pm_item_seg, pm_item_dom};
-      OP_CMP:  pm_seq_entry = pm_diag_q ? pm_entry_q : {pm_seg_q, pm_item_dom};
+      OP_CMP: pm_seq_entry = pm_diag_q ? pm_entry_q : {pm_seg_q, pm_item_dom};
+      // A resume reads the seed without loading it, to take as long as a reseed.
+      OP_RESUME: pm_seq_entry = {pm_seg_q, pm_item_dom};
       default: pm_seq_entry = {pm_seg_q, pm_item_dom};
     endcase
   end
