@@ -197,8 +197,12 @@ The following rules apply:
 - Abort (stop key, preempted slice or the sequencer's abort) leaves from
   any cycle through the exit path and reports ``MB_ST_ABORTED``. Busy
   falls at most ``R + 7`` cycles after abort rises, where ``R`` is the
-  domain reset length, so at most 39 cycles. A run that completes, or
-  fails a compare, in the cycle the abort rises reports its own result.
+  domain reset length, so at most 39 cycles. An exit that withdraws a
+  request before its acknowledge waits for that acknowledge to fall
+  instead (see *Isolation*), and busy falls at most ``8 + A`` cycles after
+  abort rises, where ``A`` is the number of cycles the acknowledge stays
+  high after ``iso_req_o`` falls. A run that completes, or fails a
+  compare, in the cycle the abort rises reports its own result.
 - A compare self-check needs no isolation and cannot be aborted. It ends
   within 48 cycles of its start.
 - Writes to ``RECORD``, ``SEG_DESC``, ``CHAIN_LEN``, the other
@@ -434,22 +438,34 @@ once the synchronized acknowledge is low, and clamps the domain and
 raises ``test_mode_o`` once the synchronized acknowledge is high. The
 acknowledge must fall (if it is still high) and rise again within
 ``ISO_TIMEOUT`` cycles of the run's request, or the run fails with
-``MB_CODE_LB_ISO_TO``. No path other than the exit path releases a
-clamped domain, and the exit path always resets it first.
+``MB_CODE_LB_ISO_TO``.
+
+A domain is under test from the rise of its clamps. ``test_mode_o``,
+``clamp_o``, ``scan_en_o`` and ``cg_en_o`` rise only after the
+acknowledge has been seen, in that cycle or later. Every fall of
+``clamp_o`` comes after a domain reset of ``R`` cycles (``dom_rst_n_o``
+low), given while ``clamp_o`` and ``test_mode_o`` are still high, and
+``dom_rst_n_o`` is never low outside the clamps. Only the exit path
+releases a clamped domain.
 
 Two cases need care:
 
 - If the run leaves before the acknowledge is seen, the sequencer only
-  withdraws ``iso_req_o``. Nothing was clamped, so no reset is owed. If
-  the acknowledge rises later anyway, the domain is reset for ``R``
-  cycles as soon as it is seen.
+  withdraws ``iso_req_o``. Nothing was clamped, so no reset is given,
+  and none is given if the acknowledge rises later. The sequencer waits
+  until the synchronized acknowledge is low at least two cycles after the
+  request fell, or until the ``ISO_TIMEOUT`` count that started with the
+  request runs out, and only then counts as released. In any case it raises
+  no new request for the domain while the acknowledge is high.
 - ``iso_req_o``, ``clamp_o`` and the per-domain isolated and withdrawn
   flags sit on the power-on reset and are not written while the freeze is
   high. After a warm reset, a domain whose isolated flag is set runs the
   exit path with its reset (using the reset value of ``DOM_RST``), and a
-  domain whose request was still waiting is withdrawn. A run started
-  meanwhile is accepted and waits until every domain is released.
-  ``test_mode_o`` is high during that reset.
+  domain whose request is still high without clamps is withdrawn as
+  above. The isolated flag falls with the clamps, so a warm reset in the
+  last cycles of an exit does not reset the domain a second time. A run
+  started meanwhile is accepted and waits until every domain is
+  released. ``test_mode_o`` is high during that reset.
 
 Registers, window 6
 ~~~~~~~~~~~~~~~~~~~

@@ -19,6 +19,7 @@ module mb_lbist_chk #(
     input logic [  NDOM-1:0] iso_ack_i,
     input logic [  NDOM-1:0] clamp_o,
     input logic [  NDOM-1:0] dom_rst_n_o,
+    input logic [       4:0] rst_len_m1,
     input logic              pm_req_q,
     input logic              pm_ack
 );
@@ -58,15 +59,28 @@ module mb_lbist_chk #(
   logic [NDOM-1:0] clamp_prev_q;
   logic [NDOM-1:0] ack_meta_q;
   logic [NDOM-1:0] ack_sync_q;
+  int              reset_low_q  [NDOM];  // cycles of the reset pulse under way
+  int              reset_last_q [NDOM];  // length of the last pulse since the clamp rose
   always_ff @(posedge clk or negedge rst_ret_clk_n) begin
     if (!rst_ret_clk_n) begin
       reset_seen_q <= '0;
       clamp_prev_q <= '0;
+      for (int d = 0; d < NDOM; d++) begin
+        reset_low_q[d]  <= 0;
+        reset_last_q[d] <= 0;
+      end
     end else begin
       clamp_prev_q <= clamp_o;
       for (int d = 0; d < NDOM; d++) begin
         if (!dom_rst_n_o[d]) reset_seen_q[d] <= 1'b1;
         else if (clamp_o[d] && !clamp_prev_q[d]) reset_seen_q[d] <= 1'b0;
+        if (!dom_rst_n_o[d]) begin
+          reset_low_q[d] <= reset_low_q[d] + 1;
+        end else begin
+          reset_low_q[d] <= 0;
+          if (reset_low_q[d] != 0) reset_last_q[d] <= reset_low_q[d];
+          else if (clamp_o[d] && !clamp_prev_q[d]) reset_last_q[d] <= 0;
+        end
       end
     end
   end
@@ -98,6 +112,29 @@ module mb_lbist_chk #(
       assert property (@(posedge clk) disable iff (!rst_ret_clk_n) $fell(
           clamp_o[d]
       ) |-> reset_seen_q[d]);
+      // A domain is under test from the rise of its clamps, which needs the
+      // synchronized acknowledge of a request still standing.
+      a_clamp_after_ack :
+      assert property (@(posedge clk) disable iff (!rst_clk_n) $rose(
+          clamp_o[d]
+      ) |-> $past(
+          ack_sync_q[d]
+      ) && $past(
+          iso_req_o[d]
+      ));
+      a_test_mode_needs_clamp :
+      assert property (@(posedge clk) disable iff (!rst_clk_n) test_mode_o[d] |-> clamp_o[d]);
+      // An exit before the clamps owes no reset, so a reset outside them is a
+      // reset of a domain that may be back in service.
+      a_reset_needs_clamp :
+      assert property (@(posedge clk) disable iff (!rst_clk_n)
+          !dom_rst_n_o[d] |-> clamp_o[d] && test_mode_o[d]);
+      a_release_after_full_reset :
+      assert property (@(posedge clk) disable iff (!rst_ret_clk_n) $fell(
+          clamp_o[d]
+      ) |-> $past(
+          dom_rst_n_o[d]
+      ) && (reset_last_q[d] == int'(rst_len_m1) + 1));
       a_no_request_while_ack :
       assert property (@(posedge clk) disable iff (!rst_clk_n) $rose(
           iso_req_o[d]
@@ -137,6 +174,7 @@ bind mb_lbist mb_lbist_chk #(
     .iso_ack_i    (iso_ack_i),
     .clamp_o      (clamp_o),
     .dom_rst_n_o  (dom_rst_n_o),
+    .rst_len_m1   (lb_dom_rst_q),
     .pm_req_q     (pm_req_q),
     .pm_ack       (pm_ack)
 );

@@ -1201,13 +1201,13 @@ task automatic test_lbist_late_ack();
   lbt_reset_excuse[dom] = 1'b0;
   lbt_check_events("withdraw");
 
-  // the acknowledge arrives late and still gets the reset
+  // the acknowledge arrives late: nothing was clamped, so it gets no reset
   lbt_mon_clear();
   lbt_ack_force[dom] = 1'b1;
   start = cycle;
-  while (lbt_rst_rise[dom] < 0 && cycle - start < 100) @(posedge clk);
-  check_eq("late acknowledge: domain reset cycles", lbt_rst_cycles[dom], lbt.dom_rst);
-  check(iso_req[dom] === 1'b0 && clamp[dom] === 1'b0, "late acknowledge raised the isolation");
+  while (lbt_rst_fall[dom] < 0 && cycle - start < 100) @(posedge clk);
+  check_eq("late acknowledge: domain resets", lbt_rst_pulses[dom], 0);
+  check(lbt_iso_rise[dom] < 0 && lbt_clamp_rise[dom] < 0, "late acknowledge raised the isolation");
   lbt_ack_force[dom] = 1'b0;
   lbt_ack_never[dom] = 1'b0;
   clocks(10);

@@ -385,33 +385,26 @@ endtask
 // PREEMPTION AT EVERY CYCLE OF A MEMORY SLICE AND ACROSS A LOGIC SLICE
 // ISOLATION RULES AT THE PORTS
 // A clamped domain is released only after a domain reset. A request that
-// is withdrawn before its acknowledge has been seen owes no reset, but an
-// acknowledge that was high for two cycles or more must be followed by one.
-localparam int RTS_LATE_RESET_CYCLES = 12;
-
+// is withdrawn before the clamps rise owes no reset, even if its
+// acknowledge comes, and a domain reset outside the clamps is an error
+// because it can hit a domain that is back in service.
 bit              rts_clamp_seen     [MB_NDOM];
 bit              rts_reset_in_clamp [MB_NDOM];
 bit              rts_req_seen       [MB_NDOM];
 bit              rts_reset_in_req   [MB_NDOM];
-int unsigned     rts_ack_high       [MB_NDOM];  // cycles of acknowledge in the current request
-longint unsigned rts_reset_owed     [MB_NDOM];  // cycle by which a late reset must start, 0 if none
 int unsigned     rts_withdrawals;
-int unsigned     rts_late_resets;
+int unsigned     rts_stray_resets;
 
 always @(posedge clk) begin
   for (int d = 0; d < MB_NDOM; d++) begin
     if (rst_ret_n !== 1'b1) begin
       rts_clamp_seen[d] = 1'b0;
       rts_req_seen[d]   = 1'b0;
-      rts_reset_owed[d] = 0;
       continue;
     end
-    if (dom_rst_n[d] === 1'b0) begin
-      if (rts_reset_owed[d] != 0) rts_late_resets++;
-      rts_reset_owed[d] = 0;
-    end else if (rts_reset_owed[d] != 0 && cycle > rts_reset_owed[d]) begin
-      fail($sformatf("domain %0d: acknowledge seen after a withdrawal but no domain reset", d));
-      rts_reset_owed[d] = 0;
+    if (dom_rst_n[d] === 1'b0 && clamp[d] !== 1'b1) begin
+      rts_stray_resets++;
+      fail($sformatf("domain %0d: domain reset outside its clamps", d));
     end
 
     // clamps
@@ -423,16 +416,9 @@ always @(posedge clk) begin
     rts_clamp_seen[d] = clamp[d] === 1'b1;
 
     // requests withdrawn without a reset
-    if (iso_req[d] === 1'b1 && !rts_req_seen[d]) begin
-      rts_reset_in_req[d] = 1'b0;
-      rts_ack_high[d] = 0;
-    end
+    if (iso_req[d] === 1'b1 && !rts_req_seen[d]) rts_reset_in_req[d] = 1'b0;
     if (iso_req[d] === 1'b1 && dom_rst_n[d] === 1'b0) rts_reset_in_req[d] = 1'b1;
-    if (iso_req[d] === 1'b1 && iso_ack[d] === 1'b1) rts_ack_high[d]++;
-    if (iso_req[d] !== 1'b1 && rts_req_seen[d] && !rts_reset_in_req[d]) begin
-      rts_withdrawals++;
-      if (rts_ack_high[d] >= 2) rts_reset_owed[d] = cycle + RTS_LATE_RESET_CYCLES;
-    end
+    if (iso_req[d] !== 1'b1 && rts_req_seen[d] && !rts_reset_in_req[d]) rts_withdrawals++;
     rts_req_seen[d] = iso_req[d] === 1'b1;
   end
 end
@@ -486,7 +472,7 @@ task automatic rts_logic_check(input int dom, input int unsigned trials);
            "LAST after a preempted logic slice");
   rts_slices.delete();
   figure("rts_isolation_withdrawals", rts_withdrawals);
-  figure("rts_late_domain_resets", rts_late_resets);
+  figure("rts_stray_domain_resets", rts_stray_resets);
 endtask
 
 // The logic sweep starts past the isolation handshake; rts_preempt_iso

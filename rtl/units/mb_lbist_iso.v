@@ -34,6 +34,7 @@ module mb_lbist_iso (
   reg  [ 4:0] iso_rst_count_q;
   reg         iso_test_mode_q;
   reg         iso_dom_rst_n_q;
+  reg  [ 1:0] iso_req_low_q;  // cycles since the request fell, saturating
 
   // retained across a warm reset
   reg         iso_req_q;
@@ -56,6 +57,7 @@ module mb_lbist_iso (
   );
 
   wire iso_timer_zero = (iso_timer_q == 16'd0);
+  wire iso_ack_settled = iso_req_low_q[1] && !iso_ack_s;
 
   // NEXT STATE
   always @(*) begin
@@ -71,9 +73,12 @@ module mb_lbist_iso (
         end else if (iso_req_q) begin
           iso_req_d = 1'b0;
           iso_withdrawn_d = 1'b1;
-        end else if (iso_withdrawn_q && iso_ack_s) begin
-          iso_withdrawn_d = 1'b0;
-          iso_state_d = ST_RST;
+        end else if (iso_withdrawn_q) begin
+          // A withdrawn request waits for its acknowledge to fall, for at most
+          // the isolation timeout. Nothing was clamped, so no reset follows.
+          if (iso_ack_settled || iso_timer_zero) begin
+            iso_withdrawn_d = 1'b0;
+          end
         end else if (run_i) begin
           iso_state_d = ST_ACK_LOW;
         end
@@ -82,8 +87,7 @@ module mb_lbist_iso (
         if (!run_i) begin
           iso_state_d = ST_IDLE;
         end else if (!iso_ack_s) begin
-          iso_req_d = 1'b1;
-          iso_withdrawn_d = 1'b0;
+          iso_req_d   = 1'b1;
           iso_state_d = ST_WAIT;
         end else if (iso_timer_zero) begin
           iso_state_d = ST_ERR;
@@ -95,7 +99,6 @@ module mb_lbist_iso (
           iso_isolated_d = 1'b1;
           iso_state_d = ST_ISO;
         end else if (!run_i || iso_timer_zero) begin
-          // Withdraw only: nothing was clamped, so no domain reset is owed yet.
           iso_req_d = 1'b0;
           iso_withdrawn_d = 1'b1;
           iso_state_d = run_i ? ST_ERR : ST_IDLE;
@@ -111,13 +114,15 @@ module mb_lbist_iso (
           iso_state_d = ST_REL;
         end
       end
+      // The isolated flag falls with the clamp, so a warm reset after this
+      // point only withdraws the request and never resets an unclamped domain.
       ST_REL: begin
         iso_clamp_d = 1'b0;
+        iso_isolated_d = 1'b0;
         iso_state_d = ST_DROP;
       end
       ST_DROP: begin
-        iso_req_d = 1'b0;
-        iso_isolated_d = 1'b0;
+        iso_req_d   = 1'b0;
         iso_state_d = ST_IDLE;
       end
       default: begin
@@ -136,9 +141,10 @@ module mb_lbist_iso (
       iso_rst_count_q <= 5'd0;
       iso_test_mode_q <= 1'b0;
       iso_dom_rst_n_q <= 1'b1;
+      iso_req_low_q <= 2'd0;
     end else if (!frz) begin
       iso_state_q <= iso_state_d;
-      if (iso_state_q == ST_IDLE) begin
+      if ((iso_state_q == ST_IDLE) && !iso_withdrawn_q) begin
         iso_timer_q <= timeout_i;
       end else if (!iso_timer_zero) begin
         iso_timer_q <= iso_timer_q - 1'b1;
@@ -147,6 +153,11 @@ module mb_lbist_iso (
         iso_rst_count_q <= 5'd0;
       end else begin
         iso_rst_count_q <= iso_rst_count_q + 1'b1;
+      end
+      if (iso_req_q) begin
+        iso_req_low_q <= 2'd0;
+      end else if (!iso_req_low_q[1]) begin
+        iso_req_low_q <= iso_req_low_q + 1'b1;
       end
       iso_test_mode_q <= (iso_state_d == ST_ISO) || (iso_state_d == ST_RST);
       iso_dom_rst_n_q <= (iso_state_d != ST_RST);
@@ -173,7 +184,7 @@ module mb_lbist_iso (
   assign test_mode_o = iso_test_mode_q;
   assign dom_rst_n_o = iso_dom_rst_n_q;
   assign ready_o = (iso_state_q == ST_ISO);
-  assign idle_o = (iso_state_q == ST_IDLE) && !iso_isolated_q && !iso_req_q && !(iso_withdrawn_q && iso_ack_s);
+  assign idle_o = (iso_state_q == ST_IDLE) && !iso_isolated_q && !iso_req_q && !iso_withdrawn_q;
   assign err_o = (iso_state_q == ST_ERR);
 
 endmodule

@@ -608,14 +608,20 @@ module tb_lbist #(
   // EXIT MONITOR
   int rst_low[NDOM];
   int last_rst_len[NDOM];
+  int rst_pulses[NDOM];
+  int req_with_ack[NDOM];  // requests raised while the acknowledge was high
+  logic [NDOM-1:0] req_prev;
   int abort_cycle;
   always_ff @(posedge clk) begin
+    req_prev <= iso_req;
     for (int d = 0; d < NDOM; d++) begin
       if (!dom_rst_n[d]) rst_low[d] <= rst_low[d] + 1;
       else if (rst_low[d] != 0) begin
         last_rst_len[d] <= rst_low[d];
+        rst_pulses[d] <= rst_pulses[d] + 1;
         rst_low[d] <= 0;
       end
+      if (iso_req[d] && !req_prev[d] && iso_ack[d]) req_with_ack[d] <= req_with_ack[d] + 1;
     end
   end
 
@@ -645,7 +651,10 @@ module tb_lbist #(
   end
 
   task automatic clear_rst_len();
-    for (int d = 0; d < NDOM; d++) last_rst_len[d] = 0;
+    for (int d = 0; d < NDOM; d++) begin
+      last_rst_len[d] = 0;
+      rst_pulses[d]   = 0;
+    end
   endtask
 
   task automatic power_on();
@@ -881,20 +890,36 @@ module tb_lbist #(
     expect_read(6, A_STATUS, {8'd0, 8'd0, MB_CODE_LB_TIMEOUT, 8'h07}, 1'b0, "STATUS timeout");
     rb_write(6, A_TIMEOUT, 32'd0);
 
-    // exit before the acknowledge withdraws the request, a late acknowledge costs a reset
+    // exit before the acknowledge only withdraws the request
     ack_delay[0] = 30;
     clear_rst_len();
     start_run(MB_OWN_SW, 6'd0);
     while (!iso_req[0]) @(negedge clk);
     repeat (3) @(negedge clk);
     abort = 1'b1;
+    abort_cycle = cycle;
     wait_done(200);
     abort = 1'b0;
+    $display("tb_lbist: abort to done %0d cycles for a withdrawn request", done_cycle - abort_cycle);
+    if (done_cycle - abort_cycle > 7) fail("withdrawal over 8 cycles from abort to busy low");
     if (iso_req[0] || clamp[0]) fail("withdraw left isolation");
     if (last_rst_len[0] != 0 || rst_low[0] != 0) fail("reset before the acknowledge");
+
+    // the late acknowledge gets no reset, and a run started while it is high
+    // requests once it has fallen; its own exit then resets the domain
+    rb_write(6, A_ISO_TIMEOUT, 32'd200);
+    while (!iso_ack[0]) @(negedge clk);
+    start_run(MB_OWN_SW, 6'd0);
+    while (!clamp[0]) @(negedge clk);
+    if (rst_pulses[0] != 0) fail("late acknowledge gave a domain reset");
+    if (req_with_ack[0] != 0) fail("request raised while the late acknowledge was high");
+    abort = 1'b1;
+    wait_done(200);
+    abort = 1'b0;
+    if (rst_pulses[0] != 1 || last_rst_len[0] != 1)
+      fail($sformatf("%0d resets of %0d cycles after the late acknowledge", rst_pulses[0],
+                     last_rst_len[0]));
     ack_delay[0] = 3;
-    repeat (40) @(negedge clk);
-    if (last_rst_len[0] != 1) fail($sformatf("late acknowledge gave reset %0d", last_rst_len[0]));
 
     // warm reset while isolated: the domain is reset before its request drops
     setup_program(2, 2);
