@@ -30,7 +30,8 @@ PRPG
   Its characteristic polynomial is x^32 + x^31 + x^30 + x^10 + 1, the
   reciprocal of the primitive x^32 + x^22 + x^2 + x + 1, so the period is
   2^32 - 1 for every non-zero seed. Bit ``i`` of a seed register loads
-  ``P[i]``. A zero seed is not trapped and gives constant zero stimulus.
+  ``P[i]``. A zero seed would hold the PRPG at zero, so a run that would
+  load one is refused at its start (see *Runs*).
 
 Phase shifter
   Chain ``c`` (0 to ``NCHAIN-1``) receives the XOR of three PRPG bits.
@@ -210,7 +211,8 @@ The following rules apply:
   engine is busy. ``STATUS`` can be cleared at any time.
 
 A run fails at start, before any isolation, with one of these codes
-(source ``MB_SRC_LOGIC_CFG``, item 0):
+(source ``MB_SRC_LOGIC_CFG``). Where several apply, the upper row of the
+table wins. The item is 0, except for ``MB_CODE_LB_CFG_SEED``.
 
 .. list-table::
    :header-rows: 1
@@ -229,6 +231,25 @@ A run fails at start, before any isolation, with one of these codes
    * - ``MB_CODE_LB_CFG``
      - Run mode 3, empty software or POST mask on restart, continue of two
        lanes at different points, slice segment not in ``SEG_MASK.SERVICE``
+   * - ``MB_CODE_LB_CFG_SEED``
+     - A zero ``SEED[e]`` for a segment that the run will load and a domain
+       of the run. The item is the lowest such domain
+
+A segment counts as loaded when the run starts it from its seed. That
+gives the following sets:
+
+- Restart, software or POST: every segment of the mask. POST checks both
+  pairs at its start.
+- Preload: ``RUN_CFG.PRELOAD`` and the segments of ``SEG_MASK.SW`` above
+  it.
+- Continue: the segments of ``SEG_MASK.SW`` above the resume segment, and
+  the resume segment itself if the resume point is interval 0.
+- Slice: ``slice_seg_i``, unless the slice resumes inside it from the
+  shadow.
+
+``RUN_CFG.INTERVALS`` is not taken into account, so a segment that the
+limit would leave unreached still counts. The compare self-check loads no
+seed and is not checked.
 
 ``MB_CODE_LB_CFG`` is also raised during a run, through the exit path,
 for a segment with ``COUNT`` 0 or ``START + COUNT`` above 64 and for a
@@ -311,7 +332,7 @@ The result unit is ``MB_UNIT_LBIST``.
    * - ``MB_CODE_LB_CFG*``
      - FAIL
      - ``MB_SRC_LOGIC_CFG``
-     - 0
+     - 0; domain for ``MB_CODE_LB_CFG_SEED``
    * - ``MB_CODE_SELFCHK``
      - FAIL
      - ``MB_SRC_SELFCHK``

@@ -167,6 +167,7 @@ module mb_lbist #(
   wire              pm_ack;
   wire              pm_fail;
   wire [       1:0] pm_fail_dom;
+  wire [      15:0] pm_seed_zero;
 
   // TIMELINE OUTPUTS
   reg  [  NDOM-1:0] lb_scan_en_q;
@@ -266,6 +267,10 @@ module mb_lbist #(
   reg  [     1:0] lb_lane_own_b;
   reg  [     1:0] lb_second_dom;
   reg  [     3:0] lb_dom_set;
+  reg  [     7:0] lb_chk_item;
+  reg  [     3:0] lb_chk_loads;  // segments that start from their seed
+  reg  [     3:0] lb_seed_doms;
+  reg  [     3:0] lb_seed_bad;
   wire            lb_dom_unused = |{lb_next_pair, lb_dom_set};  // upper domains of the small build
 
   always @(*) begin
@@ -332,6 +337,27 @@ module mb_lbist #(
       end else if ((lb_run_mode_q != RUN_RESTART) || (lb_mask_sw == 4'd0)) begin
         lb_chk_code = MB_CODE_LB_CFG;
       end
+    end
+
+    // ZERO SEEDS
+    // The start segment counts unless the run resumes inside it, and so does
+    // every later segment of the mask. POST checks both pairs here.
+    for (k = 0; k < 4; k = k + 1) begin
+      lb_chk_loads[k] = lb_chk_mask[k] && (k > lb_chk_seg);
+    end
+    if (lb_chk_off == 6'd0) begin
+      lb_chk_loads = lb_chk_loads | (4'd1 << lb_chk_seg);
+    end
+    lb_seed_doms = (lb_owner_q == MB_OWN_POST) ? lb_valid_dom : lb_dom_set;
+    for (k = 0; k < 4; k = k + 1) begin
+      lb_seed_bad[k] = lb_seed_doms[k] && |(lb_chk_loads & {
+        pm_seed_zero[12+k], pm_seed_zero[8+k], pm_seed_zero[4+k], pm_seed_zero[k]
+      });
+    end
+    lb_chk_item = 8'd0;
+    if ((lb_chk_code == MB_CODE_NONE) && !lb_self_q && (lb_seed_bad != 4'd0)) begin
+      lb_chk_code = MB_CODE_LB_CFG_SEED;
+      lb_chk_item = {6'd0, first_seg(lb_seed_bad)};
     end
     lb_chk_doms = lb_dom_set[NDOM-1:0];
   end
@@ -510,9 +536,10 @@ module mb_lbist #(
           if (lb_chk_code != MB_CODE_NONE) begin
             lb_res_status_q <= MB_ST_FAIL;
             lb_res_code_q <= lb_chk_code;
+            lb_res_item_q <= lb_chk_item;
             lb_evt_q[1] <= 1'b1;
             lb_evt_code_q[15:8] <= lb_chk_code;
-            lb_evt_item_q[15:8] <= 8'd0;
+            lb_evt_item_q[15:8] <= lb_chk_item;
             lb_state_q <= S_DONE;
           end else if (lb_self_q) begin
             lb_state_q <= S_SELF;
@@ -857,6 +884,7 @@ module mb_lbist #(
       .ack_o         (pm_ack),
       .fail_o        (pm_fail),
       .fail_dom_o    (pm_fail_dom),
+      .seed_zero_o   (pm_seed_zero),
       .lane_restore_i(lb_restore_q),
       .lane_save_i   (lb_save_q),
       .lane_shift_i  (lb_shift_d),

@@ -27,6 +27,7 @@ module mb_pm #(
     output wire                   ack_o,
     output wire                   fail_o,
     output wire [            1:0] fail_dom_o,
+    output wire [           15:0] seed_zero_o,
     // lanes
     input  wire [       NDOM-1:0] lane_restore_i,
     input  wire [       NDOM-1:0] lane_save_i,
@@ -99,6 +100,16 @@ module mb_pm #(
     begin
       for (k = 0; k < ENTRIES; k = k + 1) begin
         mask_hi_init[k*HI_W+:HI_W] = table_bits[k*64+WORD_W+:HI_W];
+      end
+    end
+  endfunction
+
+  function automatic [ENTRIES-1:0] zero_words;
+    input [ENTRIES*WORD_W-1:0] table_bits;
+    integer k;
+    begin
+      for (k = 0; k < ENTRIES; k = k + 1) begin
+        zero_words[k] = (table_bits[k*WORD_W+:WORD_W] == {WORD_W{1'b0}});
       end
     end
   endfunction
@@ -238,6 +249,21 @@ module mb_pm #(
       assign pm_mask_hi_rdata = {HI_W{1'b0}};
     end
   endgenerate
+
+  // ZERO SEEDS
+  // One flag per seed entry, kept with every write, so that the start-time
+  // check reads them all at once instead of walking the table.
+  reg [ENTRIES-1:0] pm_seed_zero_q;
+
+  always @(posedge clk or negedge rst_clk_n) begin
+    if (!rst_clk_n) begin
+      pm_seed_zero_q <= zero_words(MB_PM_SEED_INIT);
+    end else if (pm_table_wr && pm_hit_seed) begin
+      pm_seed_zero_q[pm_rb_entry] <= (rb_wdata_i == 32'd0);
+    end
+  end
+
+  assign seed_zero_o = pm_seed_zero_q;
 
   // LANES
   wire [NDOM*64-1:0] pm_lane_misr;

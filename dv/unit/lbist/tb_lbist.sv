@@ -605,6 +605,34 @@ module tb_lbist #(
     end
   end
 
+  // CONFIGURATION FAULTS AND REQUESTS
+  logic [7:0] cfg_evt_code;
+  logic [7:0] cfg_evt_item;
+  int req_rises;
+  always @(posedge clk) begin
+    if (flt_evt[1]) begin
+      cfg_evt_code <= flt_code[15:8];
+      cfg_evt_item <= flt_item[15:8];
+    end
+    if ((iso_req & ~req_prev) != '0) req_rises <= req_rises + 1;
+  end
+
+  // seed_check(owner, bits, item, what): a run refused for a zero seed before any request
+  task automatic seed_check(input logic [1:0] owner, input logic [5:0] bits, input int item,
+                            input string what);
+    int rises;
+    rises = req_rises;
+    cfg_evt_code = 8'd0;
+    run_expect(owner, bits, MB_ST_FAIL, MB_CODE_LB_CFG_SEED, 8'(item), what);
+    if (req_rises != rises) fail({what, ": isolation requested"});
+    if (cfg_evt_code !== MB_CODE_LB_CFG_SEED || cfg_evt_item !== 8'(item))
+      fail($sformatf("%s: fault event code %h item %h", what, cfg_evt_code, cfg_evt_item));
+  endtask
+
+  task automatic write_seed(input int e, input logic [31:0] value);
+    rb_write(7, A_SEED + 4 * e, value);
+  endtask
+
   // EXIT MONITOR
   int rst_low[NDOM];
   int last_rst_len[NDOM];
@@ -681,6 +709,7 @@ module tb_lbist #(
   logic [31:0] data;
   logic err;
   int pairs;
+  int last_dom;
 
   initial begin
     for (int d = 0; d < NDOM; d++) begin
@@ -817,6 +846,51 @@ module tb_lbist #(
     rb_write(6, A_RUN_CFG, 32'h1);
     run_expect(MB_OWN_SW, 6'b000001, MB_ST_FAIL, MB_CODE_LB_CFG_OWNER, 8'd0, "continue after POST");
 
+    // zero seeds: only the segments a run will load count, for every domain of the run
+    last_dom = NDOM - 1;
+    rb_write(6, A_RUN_CFG, 32'h1 << last_dom);
+    write_seed(4 + last_dom, 32'd0);
+    seed_check(MB_OWN_SW, 6'd0, last_dom, "zero seed, restart");
+    seed_check(MB_OWN_POST, 6'd0, last_dom, "zero seed, POST");
+    run_expect(MB_OWN_SW, 6'b010000, MB_ST_PASS, MB_CODE_NONE, 8'd0, "zero seed, self-check");
+    run_expect(MB_OWN_SW, 6'b000011, MB_ST_FAIL, MB_CODE_LB_CFG, 8'd0, "zero seed, run mode 3");
+    rb_write(6, A_SEG_MASK, 32'h1C3);
+    run_expect(MB_OWN_SW, 6'd0, MB_ST_PASS, MB_CODE_NONE, 8'd0, "zero seed outside the mask");
+
+    // a continue inside segment 1 restores from the shadow and loads no seed
+    rb_write(6, A_SEG_MASK, 32'h3C3);
+    write_seed(4 + last_dom, seed_mem[4+last_dom]);
+    rb_write(6, A_RUN_CFG, (32'h1 << last_dom) | (3 << 4));
+    run_expect(MB_OWN_SW, 6'd0, MB_ST_PASS, MB_CODE_NONE, 8'd0, "three intervals");
+    write_seed(4 + last_dom, 32'd0);
+    rb_write(6, A_RUN_CFG, 32'h1 << last_dom);
+    run_expect(MB_OWN_SW, 6'b000001, MB_ST_PASS, MB_CODE_NONE, 8'd0, "zero seed, continue inside");
+    read_signature(last_dom, sig, sig_err);
+    if (sig_err || sig !== golden_mem[4+last_dom])
+      fail($sformatf("signature %h after continue", sig));
+    write_seed(last_dom, 32'd0);
+    seed_check(MB_OWN_SW, 6'b000001, last_dom, "zero seed, continue at a segment start");
+
+    // preload loads its own segment and those of the mask above it
+    rb_write(6, A_RUN_CFG, (32'h1 << last_dom) | (2 << 12));
+    run_expect(MB_OWN_SW, 6'b000010, MB_ST_PASS, MB_CODE_NONE, 8'd0,
+               "zero seeds below the preload");
+    write_seed(8 + last_dom, 32'd0);
+    seed_check(MB_OWN_SW, 6'b000010, last_dom, "zero seed, preload");
+
+    // a pair names its lower failing domain, a slice its own
+    if (NDOM > 1) begin
+      write_seed(5, 32'd0);
+      rb_write(6, A_RUN_CFG, 32'h2 | (32'h1 << last_dom));
+      seed_check(MB_OWN_SW, 6'd0, 1, "zero seeds, pair");
+    end
+    slice_dom = 2'(last_dom);
+    slice_seg = 2'd2;
+    seed_check(MB_OWN_SLICE, 6'b000001, last_dom, "zero seed, slice");
+    for (int e = 0; e < 16; e++) write_seed(e, seed_mem[e]);
+    run_expect(MB_OWN_SLICE, 6'b000001, MB_ST_PASS, MB_CODE_NONE, 8'd0, "slice with its seed back");
+    rb_write(6, A_RUN_CFG, 32'h1);
+
     // diagnostic run: four intervals of domain 0 with the third golden wrong
     setup_program(2, 2);
     tl_pre  = 2;
@@ -900,7 +974,8 @@ module tb_lbist #(
     abort_cycle = cycle;
     wait_done(200);
     abort = 1'b0;
-    $display("tb_lbist: abort to done %0d cycles for a withdrawn request", done_cycle - abort_cycle);
+    $display("tb_lbist: abort to done %0d cycles for a withdrawn request",
+             done_cycle - abort_cycle);
     if (done_cycle - abort_cycle > 7) fail("withdrawal over 8 cycles from abort to busy low");
     if (iso_req[0] || clamp[0]) fail("withdraw left isolation");
     if (last_rst_len[0] != 0 || rst_low[0] != 0) fail("reset before the acknowledge");
@@ -917,8 +992,8 @@ module tb_lbist #(
     wait_done(200);
     abort = 1'b0;
     if (rst_pulses[0] != 1 || last_rst_len[0] != 1)
-      fail($sformatf("%0d resets of %0d cycles after the late acknowledge", rst_pulses[0],
-                     last_rst_len[0]));
+      fail($sformatf(
+           "%0d resets of %0d cycles after the late acknowledge", rst_pulses[0], last_rst_len[0]));
     ack_delay[0] = 3;
 
     // warm reset while isolated: the domain is reset before its request drops
