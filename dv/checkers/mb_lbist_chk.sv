@@ -20,7 +20,7 @@ module mb_lbist_chk #(
     input logic [  NDOM-1:0] clamp_o,
     input logic [  NDOM-1:0] dom_rst_n_o,
     input logic [       4:0] rst_len_m1,
-    input logic              pm_req_q,
+    input logic              pm_req,
     input logic              pm_ack
 );
 
@@ -42,7 +42,7 @@ module mb_lbist_chk #(
 
   // PM REQUESTS
   a_pm_one_request :
-  assert property (@(posedge clk) disable iff (!rst_clk_n) pm_req_q |=> !pm_req_q);
+  assert property (@(posedge clk) disable iff (!rst_clk_n) pm_req |=> !pm_req);
 
   // ABORT BOUND
   int abort_cycles;
@@ -175,6 +175,6 @@ bind mb_lbist mb_lbist_chk #(
     .clamp_o      (clamp_o),
     .dom_rst_n_o  (dom_rst_n_o),
     .rst_len_m1   (lb_dom_rst_q),
-    .pm_req_q     (pm_req_q),
+    .pm_req       (pm_req),
     .pm_ack       (pm_ack)
 );
