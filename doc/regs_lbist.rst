@@ -463,7 +463,7 @@ acknowledge must fall (if it is still high) and rise again within
 
 A domain is under test from the rise of its clamps. ``test_mode_o``,
 ``clamp_o``, ``scan_en_o`` and ``cg_en_o`` rise only after the
-acknowledge has been seen, in that cycle or later. Every fall of
+synchronized acknowledge has been seen high. Every fall of
 ``clamp_o`` comes after a domain reset of ``R`` cycles (``dom_rst_n_o``
 low), given while ``clamp_o`` and ``test_mode_o`` are still high, and
 ``dom_rst_n_o`` is never low outside the clamps. Only the exit path
