@@ -238,8 +238,8 @@ table wins. The item is 0, except for ``MB_CODE_LB_CFG_SEED``.
 A segment counts as loaded when the run starts it from its seed. That
 gives the following sets:
 
-- Restart, software or POST: every segment of the mask. POST checks both
-  pairs at its start.
+- Restart, software or POST: every segment of the mask. POST checks every
+  domain of the build at its start, both pairs in the large build.
 - Preload: ``RUN_CFG.PRELOAD`` and the segments of ``SEG_MASK.SW`` above
   it.
 - Continue: the segments of ``SEG_MASK.SW`` above the resume segment, and
