@@ -23,7 +23,8 @@ stated as an assumption about the unit:
 - An engine is busy from the cycle after its start up to its ``done``, and
   answers an abort within 1,024 cycles in ``seq_arb`` and within 6 cycles
   in ``seq_walk``. The ``release`` task of ``seq_arb`` has engines that
-  may never answer.
+  may never answer, and in the simulator form of ``seq_arb`` an engine
+  now and then ignores its abort for a few thousand cycles, so it hangs.
 
 Each property is written twice in its wrapper. Under ``FORMAL`` it is an
 immediate assertion on history flops, which is the form the proof tools
@@ -67,17 +68,20 @@ Proofs
      - ``abc pdr``, unbounded
    * - ``seq_arb`` (task ``owner``)
      - An owned engine never passes to another owner. An engine is
-       started only while unowned and idle, with its owner in the mode
-       word. While a POST is active every owned engine belongs to it. A
-       slice is granted only on an unowned engine outside a POST, and
-       ``rts_gnt`` comes with its start. A software request or keyed POST
-       is granted or refused in the next cycle.
+       started only while unowned and not busy, with its owner in the
+       mode word. While a POST is active every owned engine belongs to
+       it. A slice is granted only on an unowned engine outside a POST,
+       and ``rts_gnt`` comes with its start, or for a hung engine with
+       ``rts_done`` and the hang result in the next cycle. A software
+       request or keyed POST is granted or refused in the next cycle, and
+       a software request for a hung engine is refused as a hang.
      - As built, with a free stage walk
      - ``abc pdr``, unbounded
    * - ``seq_arb`` (task ``release``)
-     - As ``owner`` without the idle start, and an engine whose abort is
-       held is released after at most 1,024 cycles, with engines that
-       never answer.
+     - As ``owner``, with engines that never answer. No engine is started
+       while busy. An owner holds an abort for at most 1,024 cycles, and
+       an engine released without ``done`` is hung, keeps its abort and
+       has its hang report waiting.
      - As built, with a free stage walk
      - ``abc pdr``, unbounded
    * - ``seq_walk`` (task ``bmc``)
@@ -147,10 +151,9 @@ about two minutes in all.
 Limits
 ------
 
-- With an engine that does not answer an abort, the arbiter releases it
-  after 1,024 cycles as specified and may start it again while it is
-  still busy. The ``release`` task therefore leaves out the idle-start
-  property, which fails there after 1,034 cycles.
+- A hang report is proved to be waiting, not to reach mb_flt within a
+  bound. It waits only behind stage watchdog events and other hang
+  reports, one cycle each.
 - A slice request waits while its engine is owned, as specified, so the
   proofs bound the answer to software requests and keyed POSTs only.
 - The proofs run on single units. Ownership between mb_rts and the

@@ -198,9 +198,12 @@ this order of precedence:
    * - Parent not satisfied
      - Records ``SKIPPED``, unit ``MB_UNIT_SEQ``, ``MB_CODE_PARENT``,
        item = parent stage. The engine is not started
+   * - Engine hung (see Hung engines)
+     - Records ``FAIL``, unit ``MB_UNIT_SEQ``, ``MB_CODE_ENG_HUNG``,
+       item = engine. The engine is not started
    * - Otherwise
-     - The engine is started and the stage records the engine's result
-       when ``done`` arrives
+     - The engine is started once it is free, and the stage records the
+       engine's result when ``done`` arrives
 
 A stage is satisfied, for its children, once it has recorded ``PASS``,
 ``DEGRADED``, or ``SKIPPED`` with ``MB_CODE_DISABLED``. A stage with no
@@ -240,7 +243,8 @@ Watchdogs
 The SUP, MEM, LOGIC and IMG watchdogs count ``clk`` cycles from the cycle
 of the engine start. If ``done`` has not arrived when the count reaches
 the stage's ``LIMIT``, the engine is aborted. When its ``done`` arrives,
-whatever result it carries, the stage records ``FAIL``, unit
+whatever result it carries (unless the engine hangs, see Hung engines),
+the stage records ``FAIL``, unit
 ``MB_UNIT_SEQ``, ``MB_CODE_WDOG``, item = stage, the same result goes to
 ``fail_wr``, and the fatal source ``MB_SRC_WDOG`` raises an event with
 code ``MB_CODE_WDOG`` and item = stage. A watchdog stops counting once its
@@ -286,12 +290,7 @@ Later stops of the same POST are ignored. When the stop is taken:
 A stage already aborted by its watchdog still records the watchdog
 failure.
 
-An engine must answer an abort within 1,024 ``clk`` cycles. If it does
-not, the sequencer releases the engine and carries on as if ``done`` had
-arrived with ``{MB_ST_ABORTED, MB_UNIT_SEQ, MB_CODE_NONE, engine}``. This
-keeps a POST, a software run or a slice from hanging on an engine that
-has stopped answering. A ``done`` from an engine that has no owner is
-ignored.
+A ``done`` from an engine that has no owner is ignored.
 
 A stop that arrives in the cycle in which the IMG record is written is
 ignored, because the POST has then finished.
@@ -300,13 +299,63 @@ Clock failures do not stop a POST. ``clk_degraded_o`` is set by an event
 on ``MB_SRC_CLK`` at any time, or by a CLK stage result of ``DEGRADED``,
 and is cleared only by a warm reset.
 
+Hung engines
+~~~~~~~~~~~~
+
+An engine must answer an abort with ``done`` within 1,024 ``clk`` cycles,
+counted from the first cycle with ``eng_abort`` high. If ``done`` has not
+arrived by the 1,024th cycle, the engine is hung. In that cycle the
+arbiter ends the run for its owner as if ``done`` had arrived with
+``{MB_ST_FAIL, MB_UNIT_SEQ, MB_CODE_ENG_HUNG, engine}``, so a POST, a
+software run or a slice never waits on an engine that has stopped
+answering. The owner is cleared in the next cycle, but the engine stays
+hung, and is never started again, until its ``busy`` falls. ``eng_abort``
+stays high while it is hung, so an engine that is only late still stops
+at its next abort point. A late ``done`` is ignored, because the engine no
+longer has an owner.
+
+A hang is a fatal fault. The fault source ``MB_SRC_WDOG`` raises an event
+with code ``MB_CODE_ENG_HUNG`` and item = engine (``MB_ENG_*``), in the
+cycle after the 1,024th abort cycle. Its cause stays high while any hung
+engine is still busy, so software cannot clear ``STATUS`` bit
+``MB_SRC_WDOG`` of mb_flt before the engine has ended. Each of the
+following raises the event again while the engine is hung:
+
+- a POST stage that is decided while its engine is hung, which records
+  ``FAIL``, ``MB_CODE_ENG_HUNG``, item = engine without starting it;
+- a software request for the engine (below);
+- a slice for the engine (see the scheduler handshake).
+
+A stage watchdog event takes the source first. A hang report that meets
+it, or another hang report, waits and follows one per cycle, lowest
+engine first. Several requests for the same hung engine before its report
+is sent give one event.
+
+The POST stage that owned the engine records the hang result as it is
+(``FAIL``, ``MB_UNIT_SEQ``, ``MB_CODE_ENG_HUNG``, item = engine), also when
+its watchdog or a stop caused the abort, and it goes to ``fail_wr``. We
+record the hang rather than the watchdog or the stop code because the
+engine is now unusable, which the later records of the run depend on.
+The hang event replaces the stage's watchdog event, so the source counts
+one event for that stage. The stage records exactly once and in order,
+like any other. The later stages are decided as usual. A child of the
+hung stage records ``SKIPPED`` with ``MB_CODE_PARENT``, because ``FAIL``
+does not satisfy it. A POST stopped earlier records ``ABORTED`` with its
+stop code in the stages not yet decided. In a later POST, a stage whose
+engine is still hung records ``FAIL`` with ``MB_CODE_ENG_HUNG`` when it
+is decided, and a disabled stage or a stage with an unsatisfied parent
+keeps its ``SKIPPED`` record. A warm reset clears the arbiter and every
+engine, and with them the hang.
+
 Run arbiter
 ~~~~~~~~~~~
 
 Every engine has an owner register, shown in ``OWNER``. It is loaded
 together with the start and cleared in the cycle after the engine's
-``done`` (or the abort time-out above). Whether an engine is free is
-judged only from its owner, never from ``busy``. The arbiter takes one
+``done`` (or its hang). An engine is free when it has no owner and its
+``busy`` is low, and the arbiter never starts an engine that is not free.
+In normal operation ``busy`` falls at the edge that clears the owner, so
+the check on ``busy`` delays no start. The arbiter takes one
 registered decision per cycle, so ``eng_start`` and the new owner appear
 in the cycle after the request. Requests are served in this priority:
 
@@ -340,7 +389,7 @@ in the cycle after the request. Requests are served in this priority:
      - None
    * - Slice
      - Scheduler enabled, no POST active, engine free
-     - Waits
+     - Waits, or ends with the hang if the engine is hung
 
 Every software request, and every keyed POST, is also refused until the
 strap has been sampled after a reset, and no slice is granted before
@@ -349,9 +398,18 @@ a response. A run request with a target above ``MB_TGT_SCHED`` is
 ignored, and so is ``MB_TGT_SCHED`` in the small build, which has no
 scheduler.
 
+A keyed POST does not wait for a hung engine. It is granted by the rules
+above, and the stage of the hung engine records the hang.
+
 A refused request sends ``busy_ev`` to mb_reg and raises the non-fatal
 source ``MB_SRC_BUSY`` with code ``MB_CODE_BUSY`` and item = the run
-target, or 0x0F for a self-check.
+target, or 0x0F for a self-check. A software request (or self-check)
+for a hung engine is also refused with ``busy_ev``, but it raises
+``MB_CODE_ENG_HUNG`` on the fatal source ``MB_SRC_WDOG``, item = engine,
+and not ``MB_CODE_BUSY``. A busy refusal tells software to try again
+later, which never helps with a hung engine, and the hang code names the
+engine that software must not count on until a warm reset or the end of
+its ``busy``.
 
 The engine mode words are:
 
@@ -388,7 +446,12 @@ The scheduler holds ``rts_req`` high, with ``rts_eng`` (0 mb_lbist,
 ``rts_done``. ``rts_gnt`` is high for one cycle, in the cycle the engine
 start is issued. ``rts_req`` falling while the slice owns its engine, or
 the scheduler being disabled, aborts the engine. ``rts_done`` and
-``rts_result`` follow the engine's ``done`` by one cycle. After a grant,
+``rts_result`` follow the engine's ``done`` by one cycle. A slice whose
+engine is hung is granted without a start. ``rts_gnt`` is high as for
+any grant, and ``rts_done`` follows in the next cycle with ``rts_result``
+``{MB_ST_FAIL, MB_UNIT_SEQ, MB_CODE_ENG_HUNG, engine}``, so the scheduler
+moves on to its next item. Such a slice is answered only while no other
+slice owns an engine. After a grant,
 no new slice is granted until ``rts_req`` has been low for at least one
 cycle, so a request still high in the ``rts_done`` cycle does not start a
 second slice.

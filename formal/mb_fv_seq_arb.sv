@@ -22,6 +22,8 @@ module mb_fv_seq_arb;
   (* anyseq *) wire [      NENG-1:0] free_done;
   (* anyseq *) wire [NENG*RES_W-1:0] free_result;
   (* anyseq *) wire [    2*NENG:0] free_walk;
+  (* anyseq *) wire [      NENG-1:0] free_hung;
+  wire [NENG-1:0] deaf = '0;
 `else
   reg                   clk = 1'b0;
   reg  [           3:0] free_tgt = '0;
@@ -30,7 +32,10 @@ module mb_fv_seq_arb;
   reg  [      NENG-1:0] free_done = '0;
   reg  [NENG*RES_W-1:0] free_result = '0;
   reg  [    2*NENG:0]   free_walk = '0;
+  reg  [      NENG-1:0] free_hung = '0;
+  reg  [      NENG-1:0] deaf = '0;  // engine ignores its abort and never ends
   integer               cycle = 0;
+  integer               hangs = 0;
   always #5 clk = !clk;
   always @(negedge clk) begin
     free_tgt   = $urandom % 6;
@@ -46,14 +51,22 @@ module mb_fv_seq_arb;
     free_ctl[12] = ($urandom % 16) == 0;  // register write
     for (int e = 0; e < NENG; e++) free_done[e] = ($urandom % 12) == 0;
     for (int w = 0; w < 2 * NENG; w++) free_walk[w] = ($urandom % 10) == 0;
+    for (int w = 0; w < NENG; w++) free_hung[w] = ($urandom % 4) == 0;
+    for (int w = 0; w < NENG; w++) begin
+      if (deaf[w]) deaf[w] = ($urandom % 3000) != 0;
+      else deaf[w] = ($urandom % 6000) == 0;
+    end
     free_walk[2*NENG] = ($urandom % 200) == 0;
     for (int w = 0; w < NENG; w++) free_result[w*RES_W+:RES_W] = {$urandom % 6, 20'($urandom)};
     cycle = cycle + 1;
     if (cycle == 200000) begin
-      $display("TEST PASSED");
+      // The hang properties hold vacuously unless engines did hang.
+      if (hangs == 0) $error("no engine hung in the run");
+      else $display("%0d hangs\nTEST PASSED", hangs);
       $finish;
     end
   end
+
 `endif
 
   // RESETS
@@ -91,7 +104,9 @@ module mb_fv_seq_arb;
 
   // ENGINE MODELS
   // An engine is busy from the cycle after its start until its done, and
-  // answers an abort within 1,024 cycles as its contract requires.
+  // answers an abort within 1,024 cycles as its contract requires. The
+  // simulation also makes engines deaf for a few thousand cycles, so they
+  // hang, and the release proof lets them hang for ever.
   wire [      NENG-1:0] eng_start;
   wire [    NENG*8-1:0] eng_mode;
   wire [      NENG-1:0] eng_abort;
@@ -104,7 +119,7 @@ module mb_fv_seq_arb;
 
   always @* begin
     for (m = 0; m < NENG; m = m + 1) begin
-      eng_done[m] = busy_q[m] && (free_done[m] ||
+      eng_done[m] = busy_q[m] && !deaf[m] && (free_done[m] ||
 `ifndef FV_NO_ANSWER
           (eng_abort[m] && (age_q[m*AGE_W+:AGE_W] == ANSWER)) ||
 `endif
@@ -129,19 +144,24 @@ module mb_fv_seq_arb;
 
   // POST WALK ABSTRACTION
   // The stage walk is replaced by a free one that keeps to its own rules.
-  // It starts only free engines while its POST is active and not frozen,
-  // aborts only its own engines and may end at any time.
+  // It starts only unowned engines while its POST is active and not
+  // frozen, aborts only its own engines, may record a stage of a hung
+  // engine and may end at any time. The arbiter itself must keep a start
+  // off a busy engine.
   wire [       9:0] owner;
   wire              post_grant;
+  wire [  NENG-1:0] hung;
   reg               post_active_q = 1'b0;
   reg  [  NENG-1:0] post_start;
   reg  [  NENG-1:0] post_abort;
+  reg  [  NENG-1:0] post_hung;
   integer           k;
 
   always @* begin
     for (k = 0; k < NENG; k = k + 1) begin
       post_start[k] = free_walk[k] && post_active_q && !frz && (owner[2*k+:2] == OWN_NONE);
       post_abort[k] = free_walk[NENG+k] && (owner[2*k+:2] == OWN_POST);
+      post_hung[k]  = free_hung[k] && post_active_q && hung[k] && busy_q[k];
     end
   end
 
@@ -166,7 +186,11 @@ module mb_fv_seq_arb;
   wire        chk_pass;
   wire        sw_busy;
   wire        busy_evt;
+  wire        busy_hung;
   wire [ 7:0] busy_item;
+  wire        hung_evt;
+  wire [ 7:0] hung_item;
+  wire        hung_take = hung_evt && free_ctl[4];
   wire        sched_en;
   wire        rts_gnt;
   wire        rts_done;
@@ -193,6 +217,7 @@ module mb_fv_seq_arb;
       .post_active_i(post_active_q),
       .post_start_i (post_start),
       .post_abort_i (post_abort),
+      .post_hung_i  (post_hung),
       .post_grant_o (post_grant),
       .post_done_o  (post_done),
       .post_result_o(post_result),
@@ -200,6 +225,7 @@ module mb_fv_seq_arb;
       .eng_start_o  (eng_start),
       .eng_mode_o   (eng_mode),
       .eng_abort_o  (eng_abort),
+      .eng_busy_i   (busy_q),
       .eng_done_i   (eng_done),
       .eng_result_i (free_result),
       .sw_done_ev_o (sw_done_ev),
@@ -208,7 +234,12 @@ module mb_fv_seq_arb;
       .chk_pass_o   (chk_pass),
       .sw_busy_o    (sw_busy),
       .busy_evt_o   (busy_evt),
+      .busy_hung_o  (busy_hung),
       .busy_item_o  (busy_item),
+      .hung_o       (hung),
+      .hung_evt_o   (hung_evt),
+      .hung_item_o  (hung_item),
+      .hung_take_i  (hung_take),
       .sched_en_o   (sched_en),
       .rts_req_i    (free_ctl[14] && rst_clk_n),
       .rts_eng_i    (free_ctl[15]),
@@ -224,19 +255,32 @@ module mb_fv_seq_arb;
   reg        post_active_before_q = 1'b0;
   reg        rst_clk_n_q = 1'b0;
   reg        sw_ask_q = 1'b0;
+  reg        sw_held_q = 1'b0;
   reg  [2:0] sw_eng_q = 3'd0;
   reg        post_ask_q = 1'b0;
+  reg  [NENG-1:0] done_q = '0;
+  reg        gnt_alone_q = 1'b0;
 
   wire       tgt_sw = (free_tgt == 4'd1) || (free_tgt == 4'd2) || (free_tgt == 4'd3);
   wire [2:0] sw_eng = (run_req && (free_tgt == 4'd2)) ? ENG_MBIST[2:0] :
       (run_req && (free_tgt == 4'd3)) ? ENG_CRC[2:0] : ENG_LBIST[2:0];
+  wire [NENG-1:0] held = hung & busy_q;
+  wire [7:0] held_ext = {3'b000, held};
+  wire       sw_ask = ((run_req && tgt_sw) || chk_req) && !frz;
 
-  // Consecutive cycles with an engine's abort high.
+  // Consecutive cycles in which an owner keeps an engine's abort high.
   reg [11*NENG-1:0] abort_run_q = '0;
+  reg [NENG-1:0] owned_abort;
+
+  always @* begin
+    for (e = 0; e < NENG; e = e + 1) begin
+      owned_abort[e] = eng_abort[e] && (owner[2*e+:2] != OWN_NONE);
+    end
+  end
 
   always @(posedge clk) begin
     for (n = 0; n < NENG; n = n + 1) begin
-      if (!rst_clk_n || !eng_abort[n]) begin
+      if (!rst_clk_n || !owned_abort[n]) begin
         abort_run_q[11*n+:11] <= 11'd0;
       end else if (abort_run_q[11*n+:11] != 11'h7FF) begin
         abort_run_q[11*n+:11] <= abort_run_q[11*n+:11] + 11'd1;
@@ -248,16 +292,28 @@ module mb_fv_seq_arb;
     owner_q       <= owner;
     post_active_before_q <= post_active;
     rst_clk_n_q   <= rst_clk_n;
-    sw_ask_q      <= ((run_req && tgt_sw) || chk_req) && !frz;
+    sw_ask_q      <= sw_ask;
+    sw_held_q     <= sw_ask && held_ext[sw_eng];
     sw_eng_q      <= sw_eng;
     post_ask_q    <= run_req && (free_tgt == 4'd0) && !frz;
+    done_q        <= eng_done;
   end
+
+`ifndef FORMAL
+  // Hangs seen by the simulation
+  reg [NENG-1:0] hung_seen_q = '0;
+  always @(posedge clk) begin
+    hung_seen_q <= hung;
+    if (|(hung & ~hung_seen_q)) hangs = hangs + 1;
+  end
+`endif
 
   // PROPERTIES
   reg        ok_single_owner;
   reg        ok_start_unowned;
   reg        ok_start_idle;
   reg        ok_post_exclusive;
+  reg        ok_hung_report;
   reg [NENG-1:0] slice_start;
   reg        ok_slice_free;
   wire       checked = rst_clk_n && rst_clk_n_q;
@@ -267,6 +323,7 @@ module mb_fv_seq_arb;
     ok_start_unowned  = 1'b1;
     ok_start_idle     = 1'b1;
     ok_post_exclusive = 1'b1;
+    ok_hung_report    = 1'b1;
     ok_slice_free     = 1'b1;
     for (e = 0; e < NENG; e = e + 1) begin
       if ((owner_q[2*e+:2] != OWN_NONE) && (owner[2*e+:2] != OWN_NONE) &&
@@ -282,6 +339,12 @@ module mb_fv_seq_arb;
       end
       if (post_active && (owner[2*e+:2] != OWN_NONE) && (owner[2*e+:2] != OWN_POST)) begin
         ok_post_exclusive = 1'b0;
+      end
+      // An owner released without a done leaves a hung engine whose abort
+      // stays high and whose report waits.
+      if ((owner_q[2*e+:2] != OWN_NONE) && (owner[2*e+:2] == OWN_NONE) && !done_q[e] &&
+          !(hung[e] && eng_abort[e] && u_arb.report_q[e])) begin
+        ok_hung_report = 1'b0;
       end
       slice_start[e] = eng_start[e] && (eng_mode[8*e+:2] == OWN_SLICE);
       if (slice_start[e] && ((owner_q[2*e+:2] != OWN_NONE) || post_active_before_q)) begin
@@ -303,6 +366,9 @@ module mb_fv_seq_arb;
       if (busy_q[e] && (owner[2*e+:2] == OWN_NONE)) begin
         ok_wait = 1'b0;
       end
+      if (hung[e] || u_arb.report_q[e]) begin
+        ok_wait = 1'b0;
+      end
     end
   end
 
@@ -315,39 +381,48 @@ module mb_fv_seq_arb;
       if (abort_run_q[11*e+:11] > 11'd1024) begin
         ok_release = 1'b0;
       end
-      if (eng_abort[e] && (abort_run_q[11*e+:11] != {1'b0, u_arb.wait_q[10*e+:10]})) begin
+      if (u_arb.abort_q[e] && (abort_run_q[11*e+:11] != {1'b0, u_arb.wait_q[10*e+:10]})) begin
         ok_abort_run = 1'b0;
       end
-      if ((eng_abort[e] != u_arb.abort_q[e]) || (!eng_abort[e] && (u_arb.wait_q[10*e+:10] != 10'd0)) ||
-          (eng_abort[e] && (owner[2*e+:2] == OWN_NONE))) begin
+      if ((eng_abort[e] != (u_arb.abort_q[e] || hung[e])) ||
+          (!u_arb.abort_q[e] && (u_arb.wait_q[10*e+:10] != 10'd0)) ||
+          (u_arb.abort_q[e] && (owner[2*e+:2] == OWN_NONE)) ||
+          (hung[e] && (owner[2*e+:2] != OWN_NONE))) begin
         ok_abort_run = 1'b0;
       end
     end
   end
 
-  wire ok_slice_grant = (rts_gnt == |slice_start) &&
+  wire ok_slice_grant = (rts_gnt == ((|slice_start) || u_arb.slice_hung_q)) &&
       !(slice_start[ENG_LBIST] && slice_start[ENG_MBIST]);
+  wire ok_slice_hung = !gnt_alone_q || (rts_done && (rts_result[15:8] == 8'h09));
   wire sw_started = (sw_eng_q == ENG_MBIST[2:0]) ?
       (eng_start[ENG_MBIST] && (eng_mode[8*ENG_MBIST+:2] == OWN_SW)) :
       (sw_eng_q == ENG_CRC[2:0]) ? (eng_start[ENG_CRC] && (eng_mode[8*ENG_CRC+:2] == OWN_SW)) :
       (eng_start[ENG_LBIST] && (eng_mode[8*ENG_LBIST+:2] == OWN_SW));
   wire ok_sw_answer = !sw_ask_q || (sw_started != busy_evt);
+  wire ok_sw_hung = !sw_held_q || (busy_evt && busy_hung);
   wire ok_post_answer = !post_ask_q || post_begin || busy_evt;
+
+  always @(posedge clk) gnt_alone_q <= rts_gnt && !(|slice_start) && rst_clk_n;
 
 `ifdef FORMAL
   always @(posedge clk) begin
     if (checked) begin
       p_single_owner : assert (ok_single_owner);
       p_start_unowned : assert (ok_start_unowned);
+      p_start_idle : assert (ok_start_idle);
       p_post_exclusive : assert (ok_post_exclusive);
       p_slice_free : assert (ok_slice_free);
       p_slice_grant : assert (ok_slice_grant);
+      p_slice_hung : assert (ok_slice_hung);
       p_sw_answer : assert (ok_sw_answer);
+      p_sw_hung : assert (ok_sw_hung);
       p_post_answer : assert (ok_post_answer);
       p_release : assert (ok_release);
+      p_hung_report : assert (ok_hung_report);
       h_abort_run : assert (ok_abort_run);
 `ifndef FV_NO_ANSWER
-      p_start_idle : assert (ok_start_idle);
       h_wait : assert (ok_wait);
 `endif
     end
@@ -372,7 +447,12 @@ module mb_fv_seq_arb;
 
     a_release :
     assert property (@(posedge clk) disable iff (!rst_clk_n)
-        $rose(eng_abort[g]) |-> ##[1:1024] !eng_abort[g]);
+        $rose(owned_abort[g]) |-> ##[1:1024] !owned_abort[g]);
+
+    a_hung_report :
+    assert property (@(posedge clk) disable iff (!rst_clk_n)
+        (($past(owner[2*g+:2]) != OWN_NONE) && (owner[2*g+:2] == OWN_NONE) && !$past(eng_done[g]))
+        |-> hung[g] && eng_abort[g] && u_arb.report_q[g]);
 
     a_slice_free :
     assert property (@(posedge clk) disable iff (!rst_clk_n)
@@ -380,11 +460,19 @@ module mb_fv_seq_arb;
   end
 
   a_slice_grant :
-  assert property (@(posedge clk) disable iff (!rst_clk_n) rts_gnt == |slice_start);
+  assert property (@(posedge clk) disable iff (!rst_clk_n) (|slice_start) |-> rts_gnt);
+
+  a_slice_hung :
+  assert property (@(posedge clk) disable iff (!rst_clk_n)
+      (rts_gnt && !(|slice_start)) |=> !rst_clk_n || (rts_done && (rts_result[15:8] == 8'h09)));
 
   a_sw_answer :
   assert property (@(posedge clk) disable iff (!rst_clk_n)
-      (((run_req && tgt_sw) || chk_req) && !frz) |=> !rst_clk_n || (sw_started != busy_evt));
+      sw_ask |=> !rst_clk_n || (sw_started != busy_evt));
+
+  a_sw_hung :
+  assert property (@(posedge clk) disable iff (!rst_clk_n)
+      (sw_ask && held_ext[sw_eng]) |=> !rst_clk_n || (busy_evt && busy_hung));
 
   a_post_answer :
   assert property (@(posedge clk) disable iff (!rst_clk_n)

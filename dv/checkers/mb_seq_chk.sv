@@ -5,6 +5,8 @@ module mb_seq_chk (
     input logic [39:0] eng_mode,
     input logic [ 4:0] eng_abort,
     input logic [ 4:0] eng_busy,
+    input logic [ 4:0] eng_done,
+    input logic [ 4:0] eng_hung,
     input logic [ 9:0] owner,
     input logic        post_active,
     input logic        post_begin,
@@ -14,6 +16,8 @@ module mb_seq_chk (
     input logic        post_done,
     input logic        post_pass,
     input logic        rts_gnt,
+    input logic        rts_done,
+    input logic [22:0] rts_result,
     input logic        busy_evt,
     input logic        busy_cause,
     input logic        wdog_evt,
@@ -30,14 +34,25 @@ module mb_seq_chk (
   logic [2:0] next_stage_q;
   logic       active_q;
   logic [9:0] owner_q;
+  logic [4:0] done_q;
+  logic       gnt_alone_q;
+  logic       slice_start;
+
+  assign slice_start =
+      (eng_start[MB_ENG_LBIST] && (eng_mode[MB_ENG_LBIST*MB_MODE_W+:2] == MB_OWN_SLICE)) ||
+      (eng_start[MB_ENG_MBIST] && (eng_mode[MB_ENG_MBIST*MB_MODE_W+:2] == MB_OWN_SLICE));
 
   always_ff @(posedge clk or negedge rst_clk_n) begin
     if (!rst_clk_n) begin
-      active_q <= 1'b0;
-      owner_q  <= '0;
+      active_q    <= 1'b0;
+      owner_q     <= '0;
+      done_q      <= '0;
+      gnt_alone_q <= 1'b0;
     end else begin
-      active_q <= post_active;
-      owner_q  <= owner;
+      active_q    <= post_active;
+      owner_q     <= owner;
+      done_q      <= eng_done;
+      gnt_alone_q <= rts_gnt && !slice_start;
     end
   end
 
@@ -87,17 +102,26 @@ module mb_seq_chk (
   assert property (@(posedge clk) disable iff (!rst_clk_n) busy_cause == busy_evt)
   else $error("BUSY cause differs from its event");
 
-  wdog_single :
-  assert property (@(posedge clk) disable iff (!rst_clk_n) wdog_cause == wdog_evt)
-  else $error("WDOG cause differs from its event");
+  wdog_with_event :
+  assert property (@(posedge clk) disable iff (!rst_clk_n) wdog_evt |-> wdog_cause)
+  else $error("WDOG event without its cause");
+
+  wdog_cause_held :
+  assert property (@(posedge clk) disable iff (!rst_clk_n)
+      wdog_cause |-> wdog_evt || |(eng_hung & eng_busy))
+  else $error("WDOG cause high with no event and no hung engine");
 
   // SLICE GRANT
-  gnt_starts_slice :
+  // A grant without a start answers a slice for a hung engine, which ends
+  // in the next cycle with the hang.
+  gnt_alone_ends :
   assert property (@(posedge clk) disable iff (!rst_clk_n)
-      rts_gnt |->
-      (eng_start[MB_ENG_LBIST] && (eng_mode[MB_ENG_LBIST*MB_MODE_W+:2] == MB_OWN_SLICE)) ||
-      (eng_start[MB_ENG_MBIST] && (eng_mode[MB_ENG_MBIST*MB_MODE_W+:2] == MB_OWN_SLICE)))
-  else $error("slice grant without a slice start");
+      gnt_alone_q |-> rts_done && (rts_result[MB_RES_CD+:8] == MB_CODE_ENG_HUNG))
+  else $error("slice grant without a start and without the hang result");
+
+  slice_start_granted :
+  assert property (@(posedge clk) disable iff (!rst_clk_n) slice_start |-> rts_gnt)
+  else $error("slice start without a grant");
 
   // ENGINE OWNERSHIP
   for (genvar e = 0; e < MB_NUM_ENG; e++) begin : g_eng
@@ -125,8 +149,20 @@ module mb_seq_chk (
     else $error("engine %0d owned without a start", e);
 
     abort_owned :
-    assert property (@(posedge clk) disable iff (!rst_clk_n) eng_abort[e] |-> (own != MB_OWN_NONE))
-    else $error("engine %0d aborted with no owner", e);
+    assert property (@(posedge clk) disable iff (!rst_clk_n)
+        eng_abort[e] |-> (own != MB_OWN_NONE) || eng_hung[e])
+    else $error("engine %0d aborted with no owner and not hung", e);
+
+    release_hangs :
+    assert property (@(posedge clk) disable iff (!rst_clk_n)
+        ((own_before != MB_OWN_NONE) && (own == MB_OWN_NONE) && !done_q[e]) |->
+        eng_hung[e] && eng_abort[e])
+    else $error("engine %0d released without done and not marked hung", e);
+
+    hung_unowned :
+    assert property (@(posedge clk) disable iff (!rst_clk_n)
+        (eng_hung[e] && eng_busy[e]) |-> (own == MB_OWN_NONE))
+    else $error("hung engine %0d has an owner", e);
 
     post_reserves :
     assert property (@(posedge clk) disable iff (!rst_clk_n)
@@ -143,6 +179,8 @@ bind mb_seq mb_seq_chk u_seq_chk (
     .eng_mode   (eng_mode_o),
     .eng_abort  (eng_abort_o),
     .eng_busy   (eng_busy_i),
+    .eng_done   (eng_done_i),
+    .eng_hung   (eng_hung),
     .owner      (owner),
     .post_active(post_active),
     .post_begin (post_begin_o),
@@ -152,6 +190,8 @@ bind mb_seq mb_seq_chk u_seq_chk (
     .post_done  (post_done_o),
     .post_pass  (post_pass_o),
     .rts_gnt    (rts_gnt_o),
+    .rts_done   (rts_done_o),
+    .rts_result (rts_result_o),
     .busy_evt   (busy_evt_o),
     .busy_cause (busy_cause_o),
     .wdog_evt   (wdog_evt_o),

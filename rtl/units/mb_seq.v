@@ -157,13 +157,23 @@ module mb_seq #(
   end
 
   // ARBITER
+  wire         stage_wdog_evt;
+  wire [  7:0] stage_wdog_item;
   wire         post_active;
   wire         post_grant;
   wire [  4:0] post_start;
   wire [  4:0] post_abort;
+  wire [  4:0] post_hung;
   wire [  4:0] post_done;
   wire [114:0] post_result;
   wire [  9:0] owner;
+  wire         refuse_evt;
+  wire         refuse_hung;
+  wire [  7:0] refuse_item;
+  wire [  4:0] eng_hung;
+  wire         hung_evt;
+  wire [  7:0] hung_item;
+  wire         hung_take;
 
   mb_seq_arb #(
       .HAS_RTS(HAS_RTS)
@@ -184,6 +194,7 @@ module mb_seq #(
       .post_active_i(post_active),
       .post_start_i (post_start),
       .post_abort_i (post_abort),
+      .post_hung_i  (post_hung),
       .post_grant_o (post_grant),
       .post_done_o  (post_done),
       .post_result_o(post_result),
@@ -191,6 +202,7 @@ module mb_seq #(
       .eng_start_o  (eng_start_o),
       .eng_mode_o   (eng_mode_o),
       .eng_abort_o  (eng_abort_o),
+      .eng_busy_i   (eng_busy_i),
       .eng_done_i   (eng_done_i),
       .eng_result_i (eng_result_i),
       .sw_done_ev_o (sw_done_ev_o),
@@ -198,8 +210,13 @@ module mb_seq #(
       .chk_done_ev_o(chk_done_ev_o),
       .chk_pass_o   (chk_pass_o),
       .sw_busy_o    (sw_busy_o),
-      .busy_evt_o   (busy_evt_o),
-      .busy_item_o  (busy_item_o),
+      .busy_evt_o   (refuse_evt),
+      .busy_hung_o  (refuse_hung),
+      .busy_item_o  (refuse_item),
+      .hung_o       (eng_hung),
+      .hung_evt_o   (hung_evt),
+      .hung_item_o  (hung_item),
+      .hung_take_i  (hung_take),
       .sched_en_o   (sched_en_o),
       .rts_req_i    (rts_req_i),
       .rts_eng_i    (rts_eng_i),
@@ -221,6 +238,8 @@ module mb_seq #(
       .wdog_limit_i  ({wdog_img_q, wdog_logic_q, wdog_mem_q, clk_wdog_limit_o, wdog_sup_q}),
       .post_grant_i  (post_grant),
       .owner_i       (owner),
+      .busy_i        (eng_busy_i),
+      .hung_i        (eng_hung),
       .done_i        (post_done),
       .result_i      (post_result),
       .sup_evt_i     (flt_evt_i[MB_SRC_SUP]),
@@ -229,6 +248,7 @@ module mb_seq #(
       .post_active_o (post_active),
       .post_start_o  (post_start),
       .post_abort_o  (post_abort),
+      .post_hung_o   (post_hung),
       .post_begin_o  (post_begin_o),
       .rec_wr_o      (rec_wr_o),
       .rec_stage_o   (rec_stage_o),
@@ -247,20 +267,29 @@ module mb_seq #(
       .post_done_o   (post_done_o),
       .post_pass_o   (post_pass_o),
       .clk_degraded_o(clk_degraded_o),
-      .wdog_evt_o    (wdog_evt_o),
-      .wdog_item_o   (wdog_item_o)
+      .wdog_evt_o    (stage_wdog_evt),
+      .wdog_item_o   (stage_wdog_item)
   );
 
   assign post_done_ev_o = post_end_o;
-  assign busy_ev_o      = busy_evt_o;
+  assign busy_ev_o      = refuse_evt;
   assign post_busy_o    = post_active;
 
   // FAULT SOURCES
-  // Both sources report single events, so the cause level is the event.
+  // A refusal for a hung engine goes to the watchdog source as a hang, so
+  // BUSY reports only the ordinary refusals, each as a single event.
+  assign busy_evt_o     = refuse_evt && !refuse_hung;
   assign busy_cause_o   = busy_evt_o;
   assign busy_code_o    = MB_CODE_BUSY;
-  assign wdog_cause_o   = wdog_evt_o;
-  assign wdog_code_o    = MB_CODE_WDOG;
+  assign busy_item_o    = refuse_item;
+
+  // A stage watchdog takes the source first and a waiting hang report
+  // follows. The cause stays high while a hung engine is still busy.
+  assign hung_take      = hung_evt && !stage_wdog_evt;
+  assign wdog_evt_o     = stage_wdog_evt || hung_evt;
+  assign wdog_cause_o   = wdog_evt_o || |(eng_hung & eng_busy_i);
+  assign wdog_code_o    = stage_wdog_evt ? MB_CODE_WDOG : MB_CODE_ENG_HUNG;
+  assign wdog_item_o    = stage_wdog_evt ? stage_wdog_item : hung_item;
 
   // READ PORT
   wire [31:0] status_word = {
@@ -313,8 +342,5 @@ module mb_seq #(
   end
 
   assign rb_err_o = 1'b0;
-
-  // Busy is watched only by the bound checker.
-  wire unused_busy = ^eng_busy_i;
 
 endmodule

@@ -18,6 +18,7 @@ module mb_seq_arb #(
     input  wire         post_active_i,
     input  wire [  4:0] post_start_i,
     input  wire [  4:0] post_abort_i,
+    input  wire [  4:0] post_hung_i,
     output wire         post_grant_o,
     output wire [  4:0] post_done_o,
     output wire [114:0] post_result_o,
@@ -25,6 +26,7 @@ module mb_seq_arb #(
     output reg  [  4:0] eng_start_o,
     output reg  [ 39:0] eng_mode_o,
     output reg  [  4:0] eng_abort_o,
+    input  wire [  4:0] eng_busy_i,
     input  wire [  4:0] eng_done_i,
     input  wire [114:0] eng_result_i,
     output reg          sw_done_ev_o,
@@ -33,7 +35,12 @@ module mb_seq_arb #(
     output reg          chk_pass_o,
     output wire         sw_busy_o,
     output reg          busy_evt_o,
+    output reg          busy_hung_o,
     output reg  [  7:0] busy_item_o,
+    output reg  [  4:0] hung_o,
+    output wire         hung_evt_o,
+    output reg  [  7:0] hung_item_o,
+    input  wire         hung_take_i,
     output reg          sched_en_o,
     input  wire         rts_req_i,
     input  wire         rts_eng_i,
@@ -67,12 +74,21 @@ module mb_seq_arb #(
   reg                             slice_armed_q;
   reg                             slice_armed_d;
   reg                             sched_en_d;
+  reg     [       MB_NUM_ENG-1:0] hung_d;
+  reg     [       MB_NUM_ENG-1:0] report_q;
+  reg     [       MB_NUM_ENG-1:0] report_d;
+  reg     [       MB_NUM_ENG-1:0] report_set;
+  reg     [       MB_NUM_ENG-1:0] report_first;
+  reg                             slice_hung_q;
+  reg     [                  2:0] hung_eng_q;
 
   reg     [       MB_NUM_ENG-1:0] free;
   reg     [       MB_NUM_ENG-1:0] own_post;
   reg     [       MB_NUM_ENG-1:0] own_sw;
   reg     [       MB_NUM_ENG-1:0] own_slice;
   reg     [       MB_NUM_ENG-1:0] expire;
+  reg     [       MB_NUM_ENG-1:0] avail;
+  reg     [       MB_NUM_ENG-1:0] held;
   reg     [       MB_NUM_ENG-1:0] done_eff;
   reg     [ MB_NUM_ENG*RES_W-1:0] result_eff;
   integer                         e;
@@ -85,10 +101,12 @@ module mb_seq_arb #(
       own_slice[e] = owner_q[e*OWN_W+:OWN_W] == MB_OWN_SLICE;
       expire[e]    = abort_q[e] && (wait_q[e*WAIT_W+:WAIT_W] == WAIT_LAST) && !eng_done_i[e];
       done_eff[e]  = !free[e] && (eng_done_i[e] || expire[e]);
+      avail[e]     = free[e] && !eng_busy_i[e];
+      held[e]      = hung_o[e] && eng_busy_i[e];
       if (eng_done_i[e]) begin
         result_eff[e*RES_W+:RES_W] = eng_result_i[e*RES_W+:RES_W];
       end else begin
-        result_eff[e*RES_W+:RES_W] = {MB_ST_ABORTED, MB_UNIT_SEQ, MB_CODE_NONE, 5'd0, e[2:0]};
+        result_eff[e*RES_W+:RES_W] = {MB_ST_FAIL, MB_UNIT_SEQ, MB_CODE_ENG_HUNG, 5'd0, e[2:0]};
       end
     end
   end
@@ -126,19 +144,27 @@ module mb_seq_arb #(
   wire [2:0] slice_eng = rts_eng_i ? MB_ENG_MBIST[2:0] : MB_ENG_LBIST[2:0];
 
   // GRANTS
-  wire [7:0] free_ext = {3'b000, free};
+  // An engine is started only when it has no owner and its busy is low.
+  // A hung engine has lost its owner but stays busy, and every request for
+  // it is answered with the hang until its busy falls.
+  wire [7:0] avail_ext = {3'b000, avail};
+  wire [7:0] held_ext = {3'b000, held};
+  wire [MB_NUM_ENG-1:0] post_take = post_start_i & avail;
 
   wire post_ok = strap_seen_q && !post_active_i && (&free) && !sched_en_o;
   wire post_grant = (strap_take && post_en_i) || (post_key && post_ok);
   wire post_refuse = post_key && !post_ok;
 
-  wire sw_ok = strap_seen_q && !post_active_i && free_ext[sw_eng] &&
+  wire sw_ok = strap_seen_q && !post_active_i && avail_ext[sw_eng] &&
       ((sw_eng == MB_ENG_CRC[2:0]) || !sched_en_o);
   wire sw_grant = sw_req && sw_ok;
   wire sw_refuse = sw_req && !sw_ok;
+  wire sw_held = sw_req && held_ext[sw_eng];
 
-  wire slice_grant = rts_req_i && sched_en_o && slice_armed_q && strap_seen_q &&
-      !post_active_i && !post_grant && free_ext[slice_eng] && !frz;
+  wire slice_ask = rts_req_i && sched_en_o && slice_armed_q && strap_seen_q &&
+      !post_active_i && !post_grant && !frz;
+  wire slice_grant = slice_ask && avail_ext[slice_eng];
+  wire slice_held = slice_ask && held_ext[slice_eng] && !(|own_slice);
 
   assign post_grant_o = post_grant;
 
@@ -174,7 +200,11 @@ module mb_seq_arb #(
         abort_d[e] = 1'b1;
       end
 
-      if (post_start_i[e]) begin
+      // A hung engine keeps its abort until busy falls, so an engine that
+      // is only late still stops at its next abort point.
+      hung_d[e] = expire[e] || held[e];
+
+      if (post_take[e]) begin
         owner_d[e*OWN_W+:OWN_W] = MB_OWN_POST;
         start_d[e] = 1'b1;
       end
@@ -204,12 +234,47 @@ module mb_seq_arb #(
       owner_q   <= {MB_NUM_ENG * OWN_W{1'b0}};
       abort_q   <= {MB_NUM_ENG{1'b0}};
       wait_q    <= {MB_NUM_ENG * WAIT_W{1'b0}};
+      hung_o    <= {MB_NUM_ENG{1'b0}};
       chk_run_q <= 1'b0;
     end else begin
       owner_q   <= owner_d;
       abort_q   <= abort_d;
       wait_q    <= wait_d;
+      hung_o    <= hung_d;
       chk_run_q <= chk_run_d;
+    end
+  end
+
+  // HANG REPORTS
+  // One report per engine waits until the watchdog source is free. The
+  // lowest engine goes first.
+  always @* begin
+    for (e = 0; e < MB_NUM_ENG; e = e + 1) begin
+      report_set[e] = expire[e] || (post_hung_i[e] && held[e]) ||
+          (sw_held && (sw_eng == e[2:0])) || (slice_held && (slice_eng == e[2:0]));
+    end
+
+    report_first = report_q & (~report_q + 1'b1);
+    hung_item_o  = 8'd0;
+    for (e = MB_NUM_ENG - 1; e >= 0; e = e - 1) begin
+      if (report_q[e]) begin
+        hung_item_o = e[7:0];
+      end
+    end
+
+    report_d = report_q | report_set;
+    if (hung_take_i) begin
+      report_d = (report_q & ~report_first) | report_set;
+    end
+  end
+
+  assign hung_evt_o = |report_q;
+
+  always @(posedge clk or negedge rst_clk_n) begin
+    if (!rst_clk_n) begin
+      report_q <= {MB_NUM_ENG{1'b0}};
+    end else begin
+      report_q <= report_d;
     end
   end
 
@@ -220,7 +285,7 @@ module mb_seq_arb #(
       eng_abort_o <= {MB_NUM_ENG{1'b0}};
     end else begin
       eng_start_o <= start_d;
-      eng_abort_o <= abort_d;
+      eng_abort_o <= abort_d | hung_d;
     end
   end
 
@@ -229,7 +294,7 @@ module mb_seq_arb #(
       eng_mode_o <= {MB_NUM_ENG * MB_MODE_W{1'b0}};
     end else begin
       for (e = 0; e < MB_NUM_ENG; e = e + 1) begin
-        if (post_start_i[e]) begin
+        if (post_take[e]) begin
           eng_mode_o[e*MB_MODE_W+:MB_MODE_W] <= post_mode;
         end else if (sw_grant && (sw_eng == e[2:0])) begin
           eng_mode_o[e*MB_MODE_W+:MB_MODE_W] <= sw_mode;
@@ -254,7 +319,7 @@ module mb_seq_arb #(
     if (!rts_req_i) begin
       slice_armed_d = 1'b1;
     end
-    if (slice_grant) begin
+    if (slice_grant || slice_held) begin
       slice_armed_d = 1'b0;
     end
   end
@@ -301,15 +366,25 @@ module mb_seq_arb #(
       rts_gnt_o     <= 1'b0;
       rts_done_o    <= 1'b0;
       rts_result_o  <= {RES_W{1'b0}};
+      slice_hung_q  <= 1'b0;
+      hung_eng_q    <= 3'd0;
     end else begin
       sw_done_ev_o  <= |run_done;
       sw_pass_o     <= &(pass | ~run_done);
       chk_done_ev_o <= chk_done;
       chk_pass_o    <= pass[MB_ENG_LBIST];
-      rts_gnt_o     <= slice_grant;
-      rts_done_o    <= |slice_done;
+      rts_gnt_o     <= slice_grant || slice_held;
+      rts_done_o    <= (|slice_done) || slice_hung_q;
+      slice_hung_q  <= slice_held;
+      if (slice_held) begin
+        hung_eng_q <= slice_eng;
+      end
+      // A slice for a hung engine is granted without a start and ends in
+      // the next cycle, so the scheduler moves on to its next item.
       if (|slice_done) begin
         rts_result_o <= slice_result;
+      end else if (slice_hung_q) begin
+        rts_result_o <= {MB_ST_FAIL, MB_UNIT_SEQ, MB_CODE_ENG_HUNG, 5'd0, hung_eng_q};
       end
     end
   end
@@ -318,9 +393,11 @@ module mb_seq_arb #(
   always @(posedge clk or negedge rst_clk_n) begin
     if (!rst_clk_n) begin
       busy_evt_o  <= 1'b0;
+      busy_hung_o <= 1'b0;
       busy_item_o <= 8'd0;
     end else begin
-      busy_evt_o <= post_refuse || sw_refuse;
+      busy_evt_o  <= post_refuse || sw_refuse;
+      busy_hung_o <= sw_held;
       if (post_refuse || sw_refuse) begin
         busy_item_o <= (sw_refuse && sw_chk) ? CHK_ITEM : {4'd0, run_tgt_i};
       end

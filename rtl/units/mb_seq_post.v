@@ -8,6 +8,8 @@ module mb_seq_post (
     input  wire [119:0] wdog_limit_i,
     input  wire         post_grant_i,
     input  wire [  9:0] owner_i,
+    input  wire [  4:0] busy_i,
+    input  wire [  4:0] hung_i,
     input  wire [  4:0] done_i,
     input  wire [114:0] result_i,
     input  wire         sup_evt_i,
@@ -16,6 +18,7 @@ module mb_seq_post (
     output reg          post_active_o,
     output reg  [  4:0] post_start_o,
     output reg  [  4:0] post_abort_o,
+    output reg  [  4:0] post_hung_o,
     output reg          post_begin_o,
     output reg          rec_wr_o,
     output reg  [  2:0] rec_stage_o,
@@ -103,8 +106,16 @@ module mb_seq_post (
   wire [3:0] main_en = stg_en_i[MB_STG_LOGIC:0];
   wire [3:0] head_onehot = 4'b0001 << head_q;
   wire head_done = main_done[head_q];
-  wire head_free = owner_i[head_q*2+:2] == MB_OWN_NONE;
-  wire img_free = owner_i[MB_ENG_CRC*2+:2] == MB_OWN_NONE;
+  wire [3:0] main_busy = busy_i[MB_STG_LOGIC:0];
+  wire [3:0] main_hung_in = hung_i[MB_STG_LOGIC:0];
+  wire head_free = (owner_i[head_q*2+:2] == MB_OWN_NONE) && !main_busy[head_q];
+  wire img_free = (owner_i[MB_ENG_CRC*2+:2] == MB_OWN_NONE) && !busy_i[MB_ENG_CRC];
+  wire head_hung = main_hung_in[head_q] && main_busy[head_q];
+  wire img_hung = hung_i[MB_ENG_CRC] && busy_i[MB_ENG_CRC];
+  wire head_hung_res = (head_res[MB_RES_UN+:4] == MB_UNIT_SEQ) &&
+      (head_res[MB_RES_CD+:8] == MB_CODE_ENG_HUNG);
+  wire img_hung_res = (img_eng_res[MB_RES_UN+:4] == MB_UNIT_SEQ) &&
+      (img_eng_res[MB_RES_CD+:8] == MB_CODE_ENG_HUNG);
 
   function [RES_W-1:0] seq_res;
     input [2:0] status;
@@ -137,6 +148,7 @@ module mb_seq_post (
   reg [RES_W-1:0] main_res;
   reg main_start;
   reg main_wdog;
+  reg main_hung;
 
   always @* begin
     main_state_d = main_state_q;
@@ -147,6 +159,7 @@ module mb_seq_post (
     main_res = {RES_W{1'b0}};
     main_start = 1'b0;
     main_wdog = 1'b0;
+    main_hung = 1'b0;
 
     case (main_state_q)
       M_IDLE: begin
@@ -168,6 +181,10 @@ module mb_seq_post (
         end else if (!sat_ext[head_parent]) begin
           main_rec = 1'b1;
           main_res = seq_res(MB_ST_SKIPPED, MB_CODE_PARENT, head_parent);
+        end else if (head_hung) begin
+          main_rec  = 1'b1;
+          main_res  = seq_res(MB_ST_FAIL, MB_CODE_ENG_HUNG, head_stage);
+          main_hung = 1'b1;
         end else if (head_free && !frz) begin
           main_start   = 1'b1;
           main_wdog_d  = head_limit;
@@ -196,7 +213,9 @@ module mb_seq_post (
       M_ABORT: begin
         if (head_done) begin
           main_rec = 1'b1;
-          if (main_hit_q) begin
+          if (head_hung_res) begin
+            main_res = head_res;
+          end else if (main_hit_q) begin
             main_res  = seq_res(MB_ST_FAIL, MB_CODE_WDOG, head_stage);
             main_wdog = 1'b1;
           end else if (head_status != MB_ST_ABORTED) begin
@@ -232,6 +251,7 @@ module mb_seq_post (
   reg              img_start;
   reg              img_wdog;
   reg              img_rec;
+  reg              img_hung_rec;
 
   always @* begin
     img_state_d = img_state_q;
@@ -242,6 +262,7 @@ module mb_seq_post (
     img_start = 1'b0;
     img_wdog = 1'b0;
     img_rec = 1'b0;
+    img_hung_rec = 1'b0;
 
     case (img_state_q)
       I_IDLE: begin
@@ -263,6 +284,10 @@ module mb_seq_post (
           end else if (!sat_ext[img_parent]) begin
             img_cap = 1'b1;
             img_cap_res = seq_res(MB_ST_SKIPPED, MB_CODE_PARENT, img_parent);
+          end else if (img_hung) begin
+            img_cap = 1'b1;
+            img_cap_res = seq_res(MB_ST_FAIL, MB_CODE_ENG_HUNG, MB_STG_IMG);
+            img_hung_rec = 1'b1;
           end else if (img_free && !frz) begin
             img_start   = 1'b1;
             img_wdog_d  = wdog_limit_i[MB_STG_IMG*LIM_W+:LIM_W];
@@ -289,7 +314,9 @@ module mb_seq_post (
       I_ABORT: begin
         if (done_i[MB_ENG_CRC]) begin
           img_cap = 1'b1;
-          if (img_hit_q) begin
+          if (img_hung_res) begin
+            img_cap_res = img_eng_res;
+          end else if (img_hit_q) begin
             img_cap_res = seq_res(MB_ST_FAIL, MB_CODE_WDOG, MB_STG_IMG);
             img_wdog = 1'b1;
           end else if (img_status != MB_ST_ABORTED) begin
@@ -350,6 +377,14 @@ module mb_seq_post (
     end
     if (img_start) begin
       post_start_o[MB_ENG_CRC] = 1'b1;
+    end
+
+    post_hung_o = 5'd0;
+    if (main_hung) begin
+      post_hung_o[MB_STG_LOGIC:0] = head_onehot;
+    end
+    if (img_hung_rec) begin
+      post_hung_o[MB_ENG_CRC] = 1'b1;
     end
 
     post_abort_o = 5'd0;
