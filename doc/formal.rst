@@ -53,10 +53,12 @@ Proofs
      - ``abc pdr``, unbounded
    * - ``flt``
      - ``STATUS`` reads match a model of the register rules, including the
-       ignored write-one-to-clear while the cause is high.
-       ``err_n_o`` is low two cycles after a fatal event outside the
-       freeze, never rises while a fatal status bit is set, and stays low
-       for at least ``MIN_ACT`` cycles outside the freeze (at least one).
+       ignored write-one-to-clear while the cause is high. A fatal event
+       sets its status bit on every cycle, also in the freeze before the
+       internal reset. ``err_n_o`` is low two cycles after any fatal
+       event, never rises while a fatal status bit is set or out of a
+       frozen cycle, and stays low for at least ``MIN_ACT`` cycles outside
+       the freeze (at least one).
      - As built, with mb_rst_ctrl
      - ``smtbmc`` with Yices, k-induction of depth 12, unbounded
    * - ``col_log``

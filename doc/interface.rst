@@ -80,11 +80,22 @@ reset controller on ``clk``. ``rst_n`` is synchronized (two flops), which
 raises an internal freeze. Two ``clk`` cycles later the internal warm reset
 asserts. When ``rst_n`` rises, the internal reset is released after the
 two-flop synchronizer and the freeze falls one cycle later. While the
-freeze is high no retained flop is written and no memory macro is
-accessed, so an asynchronous ``rst_n`` edge can never land inside a write
-to retained state or to a macro. For this reason a warm reset needs a
-running ``clk`` (from the PLL or, through the fallback mux, from the
-oscillator) and ``rst_n`` must stay low for at least 4 ``clk`` cycles. The
+freeze is high no memory macro is accessed and no retained flop is
+written, with two exceptions, so an asynchronous ``rst_n`` edge can never
+land inside a write to retained state or to a macro. The exceptions are
+single-edge sets from flops that the internal reset, itself a ``clk``
+flop, clears at a clock edge, so they cannot be torn either. They go on up
+to the internal reset:
+
+- a fatal event sets its status bit in mb_flt and asserts the error flop,
+  so a fatal event on any cycle up to the internal reset keeps
+  ``err_n_o`` low across the reset;
+- a stage failure from mb_seq loads the bank's ``FIRST`` record while it
+  is empty.
+
+A warm reset needs a running ``clk`` (from the PLL or, through the
+fallback mux, from the oscillator) and ``rst_n`` must stay low for at
+least 4 ``clk`` cycles. The
 ``clk_ref`` domain and each monitored-clock counter take ``rst_n`` through
 their own reset synchronizers (asynchronous assertion, synchronous
 release).

@@ -156,7 +156,7 @@ Safety error output
 ~~~~~~~~~~~~~~~~~~~
 
 ``err_n_o`` is low while the error is asserted. The timing from a fatal
-event of a ``clk``-domain source is:
+event of a ``clk``-domain source is the same with the freeze high or low:
 
 .. list-table::
    :header-rows: 1
@@ -190,11 +190,26 @@ cycle with the freeze low, unless a fatal status bit is set by then.
 Warm reset
 ~~~~~~~~~~
 
-While the freeze is high, no fatal status bit, error flop or timer is
-written. A fatal bit set before the warm reset stays set, the error stays
-asserted and the timer pauses until the freeze falls. Events that arrive
-while the freeze is high are not recorded in fatal status bits, and
-write-one-to-clear accesses in that time have no effect on them.
+A fatal event is recorded on every cycle up to the internal warm reset,
+including the two cycles of freeze before it. Its status bit is set at
+E1 and the error flop asserts at E2, as in the table above, so
+``err_n_o`` is low across the reset and stays low after it until software
+clears the bit. While the freeze is high the fatal status bits and the
+error flop can only be set:
+
+- a write-one-to-clear has no effect on a fatal bit;
+- the error flop does not deassert;
+- the minimum-active timer pauses until the freeze falls.
+
+If the error asserts after the internal reset has asserted, the timer
+takes the reset value of ``MIN_ACT`` (1,024), because ``MIN_ACT`` is reset
+with the warm reset.
+
+We keep taking events in the freeze because an event comes from a flop of
+its source unit, which the internal reset clears at a ``clk`` edge. A set
+in a frozen cycle is therefore a complete single-edge write, and the
+asynchronous ``rst_n`` edge cannot tear it. Clears come from the register
+bus, which the freeze keeps out of retained state as before.
 
 Clock-monitor clear
 ~~~~~~~~~~~~~~~~~~~

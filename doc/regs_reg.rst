@@ -350,8 +350,8 @@ The bank holds the records of the latest power-on test, the records of
 the one before, the first failure since the bank was last cleared, the
 last abort and a pending slot for a result that is finished but not yet
 recordable. It is reset only by the power-on reset, so it survives a warm
-reset. Nothing writes it while the freeze is high. Records use one
-layout:
+reset. While the freeze is high only ``FIRST`` can be written (see the
+recovery below). Records use one layout:
 
 .. list-table::
    :header-rows: 1
@@ -440,6 +440,12 @@ ready. A
 power-on test that starts after the reset therefore finds the recovered
 set and moves it into the ``PREV`` registers. ``FIRST`` is not changed by
 the recovery.
+
+A stage failure that mb_seq reports in the two frozen cycles before the
+internal reset still loads ``FIRST`` if ``FIRST.VALID`` is clear, so the
+first failure is not lost. Its stage record is not written, so the
+recovery makes it ABORTED with ``MB_CODE_ABORT_RESET``, and ``FIRST`` then
+names a stage whose record reads ABORTED.
 
 Clearing the bank
 ~~~~~~~~~~~~~~~~~

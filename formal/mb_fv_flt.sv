@@ -21,6 +21,7 @@ module mb_fv_flt;
   reg  [    31:0] free_wdata = '0;
   reg  [     3:0] free_ctl = '0;
   integer         cycle = 0;
+  integer         frozen = 0;  // fatal events in the freeze before the internal reset
   always #5 clk = !clk;
   always @(negedge clk) begin
     for (int s = 0; s < NSRC; s++) begin
@@ -35,7 +36,8 @@ module mb_fv_flt;
     free_ctl[3] = ($urandom % 3) == 0;
     cycle = cycle + 1;
     if (cycle == 200000) begin
-      $display("TEST PASSED");
+      if (frozen == 0) $error("no fatal event fell in the freeze");
+      else $display("%0d fatal events in the freeze\nTEST PASSED", frozen);
       $finish;
     end
   end
@@ -105,8 +107,8 @@ module mb_fv_flt;
   );
 
   // STATUS MODEL
-  // Fatal bits follow the power-on reset and hold still in the freeze, and
-  // the other bits follow every reset.
+  // Fatal bits follow the power-on reset and in the freeze take new events
+  // but no clears. The other bits follow every reset.
   reg  [NSRC-1:0] model_status_q = '0;
   reg  [    15:0] model_min_act_q = MIN_ACT_RESET;
   wire [NSRC-1:0] w1c = (wr && (free_word == 3'd0)) ? free_wdata[NSRC-1:0] : '0;
@@ -118,7 +120,7 @@ module mb_fv_flt;
     if (!rst_ret_clk_n) begin
       model_status_q <= '0;
     end else begin
-      model_status_q <= ((frz ? model_status_q : model_next) & FATAL) |
+      model_status_q <= ((frz ? (model_status_q | evt) : model_next) & FATAL) |
           ((rst_clk_n ? model_next : '0) & ~FATAL);
     end
 
@@ -136,6 +138,7 @@ module mb_fv_flt;
   reg             err_n_q = 1'b0;
   reg             fatal_q = 1'b0;
   reg  [     1:0] fatal_evt_q = 2'b00;
+  reg  [NSRC-1:0] fatal_vec_q = '0;
   reg  [     1:0] frz_q = 2'b11;
   reg  [    16:0] low_q = 17'd0;  // cycles outside the freeze with err_n low
   reg  [    15:0] min_at_fall_q = 16'd0;
@@ -158,11 +161,14 @@ module mb_fv_flt;
     err_n_q       <= err_n;
     fatal_q       <= model_fatal;
     fatal_evt_q   <= {fatal_evt_q[0], fatal_evt};
+    fatal_vec_q   <= evt & FATAL;
     frz_q         <= {frz_q[0], frz};
 
     // The timer is loaded at the edge where the error asserts, so it takes
     // the value that MIN_ACT held in the cycle before the fall is seen.
-    min_before_q <= model_min_act_q;
+    // MIN_ACT is reset at once by the internal reset, and the error can
+    // now assert in the freeze, also inside that reset.
+    min_before_q <= rst_clk_n ? model_min_act_q : MIN_ACT_RESET;
     if (!rst_ret_clk_n) begin
       low_q         <= 17'd0;
       min_at_fall_q <= 16'd0;
@@ -183,8 +189,10 @@ module mb_fv_flt;
   wire        err_rise = !err_n_q && err_n;
 
   wire ok_status_read = !(read_q && rst_clk_n) || (rdata[NSRC-1:0] == read_status_q);
-  wire ok_err_latency = !(fatal_evt_q[1] && (frz_q == 2'b00)) || !err_n;
+  wire ok_err_latency = !fatal_evt_q[1] || !err_n;
   wire ok_err_held = !err_rise || (!fatal_q && !model_fatal);
+  wire ok_fatal_kept = (u_flt.status_ret_q & fatal_vec_q) == fatal_vec_q;
+  wire ok_err_frozen = !err_rise || !frz_q[0];
   wire ok_min_active = !err_rise || (low_q >= min_needed);
   wire ok_live_clear = !(clear_check_q && rst_clk_n) ||
       ((u_flt.status & clear_held_q) == (status_before_q & clear_held_q));
@@ -216,9 +224,15 @@ module mb_fv_flt;
       p_err_latency : assert (ok_err_latency);
       p_err_held : assert (ok_err_held);
       p_min_active : assert (ok_min_active);
+      p_fatal_kept : assert (ok_fatal_kept);
+      p_err_frozen : assert (ok_err_frozen);
     end
   end
 `else
+  always @(posedge clk) begin
+    if (frz && rst_clk_n && fatal_evt) frozen = frozen + 1;
+  end
+
   a_status_read :
   assert property (@(posedge clk) disable iff (!started_q)
       (rd && (free_word == 3'd0)) |=> !rst_clk_n || (rdata[NSRC-1:0] == $past(model_status_q)));
@@ -229,8 +243,14 @@ module mb_fv_flt;
       ((u_flt.status & $past(w1c & cause)) == ($past(u_flt.status | evt) & $past(w1c & cause))));
 
   a_err_latency :
+  assert property (@(posedge clk) disable iff (!ret_ok) fatal_evt |-> ##2 !err_n);
+
+  a_fatal_kept :
   assert property (@(posedge clk) disable iff (!ret_ok)
-      (fatal_evt && !frz) ##1 !frz |=> !err_n);
+      fatal_evt |=> (u_flt.status_ret_q & $past(evt & FATAL)) == $past(evt & FATAL));
+
+  a_err_frozen :
+  assert property (@(posedge clk) disable iff (!ret_ok) $rose(err_n) |-> !$past(frz));
 
   a_err_held :
   assert property (@(posedge clk) disable iff (!ret_ok)

@@ -35,10 +35,14 @@ module mb_flt_chk (
 
   // ERROR LATENCY
   // The event is registered by its source at E0, so err_n is low by the
-  // third edge after the event cycle starts at the latest.
+  // third edge after the event cycle starts at the latest. This holds in
+  // the freeze too, up to the internal reset.
   a_err_latency :
-  assert property (@(posedge clk) disable iff (!rst_ret_clk_n || frz)
+  assert property (@(posedge clk) disable iff (!rst_ret_clk_n)
       fatal_evt |-> ##[1:3] !flt_err_n_o);
+
+  a_err_frozen :
+  assert property (@(posedge clk) disable iff (!rst_ret_clk_n) $rose(flt_err_n_o) |-> !$past(frz));
 
   a_err_held :
   assert property (@(posedge clk) disable iff (!rst_ret_clk_n) $rose(
@@ -90,8 +94,13 @@ module mb_flt_chk (
         !flt_cause_i[s] && !flt_evt_i[s]
     ));
 
-    a_event_sets :
-    assert property (@(posedge clk) disable iff (!rst_clk_n || frz) flt_evt_i[s] |=> status[s]);
+    if (MB_SRC_FATAL[s]) begin : g_fatal
+      a_event_sets :
+      assert property (@(posedge clk) disable iff (!rst_ret_clk_n) flt_evt_i[s] |=> status[s]);
+    end else begin : g_other
+      a_event_sets :
+      assert property (@(posedge clk) disable iff (!rst_clk_n || frz) flt_evt_i[s] |=> status[s]);
+    end
   end
 
   // INTERRUPT AND CLEAR PULSE

@@ -110,10 +110,15 @@ module mb_flt (
   assign status    = (status_ret_q & FATAL) | (status_clk_q & ~FATAL);
   assign status_d  = (status & ~clear_ok) | flt_evt_i;
 
+  // In the freeze a fatal event still sets its bit, up to the internal
+  // reset, but nothing is cleared. A set comes from clk flops that the
+  // internal reset clears at an edge, while a clear comes from the bus.
   always @(posedge clk or negedge rst_ret_clk_n) begin
     if (!rst_ret_clk_n) begin
       status_ret_q <= {SRC_W{1'b0}};
-    end else if (!frz) begin
+    end else if (frz) begin
+      status_ret_q <= (status_ret_q | flt_evt_i) & FATAL;
+    end else begin
       status_ret_q <= status_d & FATAL;
     end
   end
@@ -195,8 +200,9 @@ module mb_flt (
 
   // ERROR OUTPUT
   // The flop asserts from the registered status, one edge after the
-  // status bit. It stays low while a fatal event is arriving so that it
-  // never pulses high between two faults.
+  // status bit, also in the freeze. It stays low while a fatal event is
+  // arriving so that it never pulses high between two faults. The timer
+  // and the release wait for the freeze to fall.
   assign fatal_set  = |(status_ret_q & FATAL);
   assign fatal_evt  = |(flt_evt_i & FATAL);
   assign timer_done = (timer_q[MIN_ACT_W-1:1] == {(MIN_ACT_W - 1) {1'b0}});
@@ -205,19 +211,17 @@ module mb_flt (
     if (!rst_ret_clk_n) begin
       err_n_q <= 1'b0;
       timer_q <= {MIN_ACT_W{1'b0}};
+    end else if (err_n_q) begin
+      if (fatal_set) begin
+        err_n_q <= 1'b0;
+        timer_q <= min_act_q;
+      end
     end else if (!frz) begin
-      if (err_n_q) begin
-        if (fatal_set) begin
-          err_n_q <= 1'b0;
-          timer_q <= min_act_q;
-        end
-      end else begin
-        if (timer_q != {MIN_ACT_W{1'b0}}) begin
-          timer_q <= timer_q - 1'b1;
-        end
-        if (timer_done && !fatal_set && !fatal_evt) begin
-          err_n_q <= 1'b1;
-        end
+      if (timer_q != {MIN_ACT_W{1'b0}}) begin
+        timer_q <= timer_q - 1'b1;
+      end
+      if (timer_done && !fatal_set && !fatal_evt) begin
+        err_n_q <= 1'b1;
       end
     end
   end

@@ -216,9 +216,6 @@ module mb_reg_bank (
       stage_q       <= {SET_W{1'b0}};
       prev_run_q    <= {RUN_W{1'b0}};
       prev_stage_q  <= {SET_W{1'b0}};
-      first_valid_q <= 1'b0;
-      first_stage_q <= {STG_W{1'b0}};
-      first_res_q   <= {(MB_RES_W - 3) {1'b0}};
       abort_valid_q <= 1'b0;
       abort_run_q   <= {RUN_W{1'b0}};
       abort_stage_q <= {STG_W{1'b0}};
@@ -232,15 +229,31 @@ module mb_reg_bank (
       stage_q       <= stage_d;
       prev_run_q    <= prev_run_d;
       prev_stage_q  <= prev_stage_d;
-      first_valid_q <= first_valid_d;
-      first_stage_q <= first_stage_d;
-      first_res_q   <= first_res_d;
       abort_valid_q <= abort_valid_d;
       abort_run_q   <= abort_run_d;
       abort_stage_q <= abort_stage_d;
       abort_code_q  <= abort_code_d;
       pend_valid_q  <= pend_valid_d;
       pend_res_q    <= pend_res_d;
+    end
+  end
+
+  // A stage failure in the two frozen cycles before the internal reset
+  // still loads an empty FIRST. It is a single set from mb_seq flops that
+  // the internal reset clears at an edge, and the recovery does not use it.
+  always @(posedge clk or negedge rst_ret_clk_n) begin
+    if (!rst_ret_clk_n) begin
+      first_valid_q <= 1'b0;
+      first_stage_q <= {STG_W{1'b0}};
+      first_res_q   <= {(MB_RES_W - 3) {1'b0}};
+    end else if (!frz) begin
+      first_valid_q <= first_valid_d;
+      first_stage_q <= first_stage_d;
+      first_res_q   <= first_res_d;
+    end else if (fail_wr_i && !first_valid_q) begin
+      first_valid_q <= 1'b1;
+      first_stage_q <= fail_stage_i;
+      first_res_q   <= fail_res_i[MB_RES_ST-1:0];
     end
   end
 
