@@ -25,6 +25,9 @@ stated as an assumption about the unit:
   in ``seq_walk``. The ``release`` task of ``seq_arb`` has engines that
   may never answer, and in the simulator form of ``seq_arb`` an engine
   now and then ignores its abort for a few thousand cycles, so it hangs.
+  In ``seq_walk`` an engine may also ignore its abort, and the arbiter is
+  built with an abort limit of 8 cycles (``WAIT_W`` = 3) instead of
+  1,024, so hangs fall inside the bound.
 
 Each property is written twice in its wrapper. Under ``FORMAL`` it is an
 immediate assertion on history flops, which is the form the proof tools
@@ -96,7 +99,9 @@ Proofs
      - ``smtbmc`` with Yices, bounded to 40 cycles
    * - ``seq_walk`` (task ``cover``)
      - Reaches a passing POST (12 cycles), IMG waiting for LOGIC, a
-       watchdog record and a stopped POST that still ends with IMG.
+       watchdog record, a stopped POST that still ends with IMG, the
+       hang record of a running stage, and a stage decided while its
+       engine is still hung.
      - As built, whole mb_seq
      - ``smtbmc`` with Yices, 40 cycles
 

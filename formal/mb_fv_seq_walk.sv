@@ -4,6 +4,7 @@ module mb_fv_seq_walk;
   localparam integer NENG = 5;
   localparam integer RES_W = 23;
   localparam integer ANSWER = 6;  // cycles an engine model may take to answer an abort
+  localparam integer WAIT_W = 3;  // abort limit of 8 cycles, so hangs fit the bound
   localparam [1:0] OWN_NONE = 2'd0;
   localparam [1:0] OWN_POST = 2'd1;
   localparam [1:0] OWN_SW = 2'd2;
@@ -22,6 +23,7 @@ module mb_fv_seq_walk;
   (* anyseq *) wire [          15:0] free_ctl;
   (* anyseq *) wire [      NENG-1:0] free_done;
   (* anyseq *) wire [NENG*RES_W-1:0] free_result;
+  (* anyseq *) wire [      NENG-1:0] deaf;
 `else
   reg                   clk = 1'b0;
   reg  [           3:0] free_word = '0;
@@ -31,7 +33,9 @@ module mb_fv_seq_walk;
   reg  [          15:0] free_ctl = '0;
   reg  [      NENG-1:0] free_done = '0;
   reg  [NENG*RES_W-1:0] free_result = '0;
+  reg  [      NENG-1:0] deaf = '0;  // engine ignores its abort and does not end
   integer               cycle = 0;
+  integer               hangs = 0;
   always #5 clk = !clk;
   always @(negedge clk) begin
     free_word  = $urandom;
@@ -49,9 +53,15 @@ module mb_fv_seq_walk;
     free_ctl[12] = ($urandom % 16) == 0;  // register write
     for (int e = 0; e < NENG; e++) free_done[e] = ($urandom % 12) == 0;
     for (int w = 0; w < NENG; w++) free_result[w*RES_W+:RES_W] = {$urandom % 6, 20'($urandom)};
+    for (int w = 0; w < NENG; w++) begin
+      if (deaf[w]) deaf[w] = ($urandom % 40) != 0;
+      else deaf[w] = ($urandom % 2000) == 0;
+    end
     cycle = cycle + 1;
     if (cycle == 200000) begin
-      $display("TEST PASSED");
+      // The hang records hold vacuously unless a stage did record one.
+      if (hangs == 0) $error("no stage recorded a hang");
+      else $display("%0d hang records\nTEST PASSED", hangs);
       $finish;
     end
   end
@@ -94,8 +104,9 @@ module mb_fv_seq_walk;
 
   // ENGINE MODELS
   // An engine is busy from the cycle after its start until its done, and
-  // answers an abort within ANSWER cycles. That is well inside its contract
-  // and lets aborted stages finish within the depth of the proof.
+  // answers an abort within ANSWER cycles unless it is deaf, which lets it
+  // hang. The arbiter is built with an abort limit of 8 cycles, so aborted
+  // and hung stages both finish within the depth of the proof.
   wire [      NENG-1:0] eng_start;
   wire [    NENG*8-1:0] eng_mode;
   wire [      NENG-1:0] eng_abort;
@@ -108,7 +119,7 @@ module mb_fv_seq_walk;
 
   always @* begin
     for (m = 0; m < NENG; m = m + 1) begin
-      eng_done[m] = busy_q[m] && (free_done[m] ||
+      eng_done[m] = busy_q[m] && !deaf[m] && (free_done[m] ||
           (eng_abort[m] && (age_q[m*3+:3] == ANSWER[2:0])) ||
           1'b0);
     end
@@ -173,7 +184,8 @@ module mb_fv_seq_walk;
   wire [15:0] flt_evt = {10'd0, free_ctl[10], 1'b0, free_ctl[9], 3'd0} & {16{rst_clk_n}};
 
   mb_seq #(
-      .HAS_RTS(1)
+      .HAS_RTS(1),
+      .WAIT_W (WAIT_W)
   ) u_seq (
       .clk             (clk),
       .rst_clk_n       (rst_clk_n),
@@ -293,9 +305,15 @@ module mb_fv_seq_walk;
       c_img_waits : cover (pend_wr && (next_q < STG_LOGIC));
       c_stopped : cover (post_end && pend_q && (next_q == STG_IMG) && u_seq.u_post.stop_q);
       c_wdog : cover (rec_wr && (rec_res[15:8] == 8'h03));
+      c_hung : cover (rec_wr && (rec_res[15:8] == 8'h09) && (next_q == STG_LOGIC));
+      c_hung_again : cover (rec_wr && (rec_res[15:8] == 8'h09) && u_seq.u_post.main_hung);
     end
   end
 `else
+  always @(posedge clk) begin
+    if (rst_clk_n && rec_wr && (rec_res[15:8] == 8'h09)) hangs = hangs + 1;
+  end
+
   a_in_order :
   assert property (@(posedge clk) disable iff (!rst_clk_n)
       rec_wr |-> (next_q <= STG_IMG) && (rec_stage == next_q));

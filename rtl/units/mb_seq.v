@@ -1,6 +1,7 @@
 // Power-on sequencer and run arbiter with its register window.
 module mb_seq #(
-    parameter integer HAS_RTS = 1
+    parameter integer HAS_RTS = 1,
+    parameter integer WAIT_W  = 10  // abort limit of 2**WAIT_W cycles
 ) (
     input  wire         clk,
     input  wire         rst_clk_n,
@@ -176,7 +177,8 @@ module mb_seq #(
   wire         hung_take;
 
   mb_seq_arb #(
-      .HAS_RTS(HAS_RTS)
+      .HAS_RTS(HAS_RTS),
+      .WAIT_W (WAIT_W)
   ) u_arb (
       .clk          (clk),
       .rst_clk_n    (rst_clk_n),

@@ -1,6 +1,7 @@
 // Run arbiter and engine ownership of the sequencer.
 module mb_seq_arb #(
-    parameter integer HAS_RTS = 1
+    parameter integer HAS_RTS = 1,
+    parameter integer WAIT_W  = 10  // abort limit of 2**WAIT_W cycles
 ) (
     input  wire         clk,
     input  wire         rst_clk_n,
@@ -57,8 +58,7 @@ module mb_seq_arb #(
 
   localparam integer OWN_W = 2;
   localparam integer RES_W = MB_RES_W;
-  localparam integer WAIT_W = 10;
-  localparam [WAIT_W-1:0] WAIT_LAST = {WAIT_W{1'b1}};  // 1,024 cycles
+  localparam [WAIT_W-1:0] WAIT_LAST = {WAIT_W{1'b1}};
   localparam [7:0] CHK_ITEM = 8'h0F;
 
   // ENGINE OWNERS
