@@ -122,7 +122,8 @@ Results
 -------
 
 These are the results of ``make formal`` on the current RTL, which takes
-about two minutes in all.
+about three and a half minutes in all on a machine shared with other
+jobs.
 
 .. list-table::
    :header-rows: 1
@@ -133,27 +134,31 @@ about two minutes in all.
      - Time
    * - ``rst_ctrl``
      - Pass
-     - 1 s
+     - 2 s
    * - ``flt``
      - Pass
      - 1 s
    * - ``col_log``
      - Pass
-     - 18 s
+     - 30 s
    * - ``seq_arb`` ``owner``
      - Pass
-     - 7 s
+     - 8 s
    * - ``seq_arb`` ``release``
      - Pass
-     - 2 s
+     - 8 s
    * - ``seq_walk`` ``bmc``
      - Pass, 40 cycles
-     - 83 s
+     - 138 s
    * - ``seq_walk`` ``cover``
-     - All four reached
-     - 6 s
+     - All six reached
+     - 24 s
 
 ``make formal-sim`` passes for all five wrappers in about two seconds.
+The ``seq_arb`` and ``seq_walk`` simulations fail unless engines hung in
+the run (99 hangs and 13 hang records with seed 1), and the ``flt``
+simulation fails unless fatal events fell in the freeze (14 with seed 1),
+so that their properties cannot hold only vacuously.
 
 Limits
 ------

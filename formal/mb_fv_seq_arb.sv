@@ -355,7 +355,8 @@ module mb_fv_seq_arb;
 
   // Helpers that make the idle-start and release properties inductive.
   // The abort wait of the arbiter, the engine model's answer age and the
-  // run of abort cycles count together.
+  // run of abort cycles count together, and an owned engine is busy from
+  // the cycle after its start.
   reg ok_wait;
   always @* begin
     ok_wait = 1'b1;
@@ -387,7 +388,8 @@ module mb_fv_seq_arb;
       if ((eng_abort[e] != (u_arb.abort_q[e] || hung[e])) ||
           (!u_arb.abort_q[e] && (u_arb.wait_q[10*e+:10] != 10'd0)) ||
           (u_arb.abort_q[e] && (owner[2*e+:2] == OWN_NONE)) ||
-          (hung[e] && (owner[2*e+:2] != OWN_NONE))) begin
+          (hung[e] && (owner[2*e+:2] != OWN_NONE)) ||
+          ((owner[2*e+:2] != OWN_NONE) && !busy_q[e] && !eng_start[e])) begin
         ok_abort_run = 1'b0;
       end
     end
