@@ -42,12 +42,19 @@ Items are numbered so that the number also tells the engine.
 Items 4 to 15 do not exist. Their bits in the item registers read as zero
 and ignore writes.
 
-An item is eligible when its ``ITEM_EN`` bit is set. A domain is eligible
-only while the service segment mask of mb_lbist (``SEG_MASK``, service
-field, seen here as ``svc_mask_i``) has at least one bit set. A memory
-whose ``MEM_EN`` bit in mb_mbist is clear stays eligible, and each of its
-slices ends with a configuration error from mb_mbist, so software should
-clear its ``ITEM_EN`` bit as well.
+Only eligible items take part in the rotation. An item is eligible when:
+
+- it is a memory and its ``ITEM_EN`` bit is set, or
+- it is a domain, its ``ITEM_EN`` bit is set and the service segment mask
+  of mb_lbist (``SEG_MASK``, service field, seen here as ``svc_mask_i``)
+  has at least one bit set.
+
+Eligibility is taken when a request is prepared, and nothing else enters
+it. A late item, an item whose last slice was preempted or failed, and a
+domain that has never finished an interval all stay eligible. A memory
+whose ``MEM_EN`` bit in mb_mbist is clear stays eligible too, and each of
+its slices ends with a configuration error from mb_mbist, so software
+should clear its ``ITEM_EN`` bit as well.
 
 Signals
 ~~~~~~~
@@ -318,7 +325,8 @@ the window is still open, the next request rises 6 cycles after the
 read of ``MEM_STATE`` holds the state table. A window therefore carries
 as many slices as fit into it.
 
-A slice ends one of three ways:
+A slice ends one of three ways, and every one of them moves the rotation
+on (see Rotation):
 
 .. list-table::
    :header-rows: 1
@@ -328,19 +336,18 @@ A slice ends one of three ways:
      - Domain item
      - Memory item
    * - ``MB_ST_PASS``
-     - The segment is marked in ``DONE``, the domain moves to its next
-       service segment, and the rotation advances
-     - The resume address moves to ``slice_next_addr_i``, the words are
-       added to ``DONE``, and the rotation advances
+     - The segment is marked in ``DONE`` and the domain moves to its next
+       service segment
+     - The resume address moves to ``slice_next_addr_i`` and the words are
+       added to ``DONE``
    * - ``MB_ST_ABORTED``
-     - Nothing changes, so the lane resumes at its next interval in the
-       next window
-     - As for ``PASS``, but the rotation stays on the memory
+     - ``SEG`` and ``DONE`` are kept, so the lane resumes at its next
+       interval on the domain's next turn
+     - As for ``PASS``, so the memory resumes at its first word not yet
+       passed on its next turn
    * - ``MB_ST_FAIL``
-     - The domain moves to its next service segment with nothing marked,
-       and the rotation advances
-     - The resume address moves on with nothing added to ``DONE``, and
-       the rotation advances
+     - The domain moves to its next service segment with nothing marked
+     - The resume address moves on with nothing added to ``DONE``
 
 A memory result is taken from ``slice_next_addr_i`` only when the result
 unit is ``MB_UNIT_MBIST``, its code is not ``MB_CODE_MEM_CFG``, and
@@ -353,15 +360,30 @@ time-out (result unit ``MB_UNIT_SEQ``) is handled in the same way.
 Rotation
 ~~~~~~~~
 
-The scheduler keeps one current item. When it prepares a request it uses
-the current item if the item is eligible and its last slice was
-preempted (or it has had no slice yet). Otherwise it moves on to the
-lowest eligible item number above the current one, or, if there is none,
-to the lowest eligible item number. Domains and memories therefore take
-turns in the order 0, 1, 2, 3, 16, 17, and so on up to 31, and a disabled
-item is passed over. An item whose enable is cleared while it is
-preempted is left, and resumes where it stopped when it comes round
-again.
+The scheduler keeps one current item. When it prepares a request it
+keeps the current item only if the item is eligible and has not had a
+slice since it became current. That is the case after reset and after a
+request that was withdrawn before its grant, which is not a turn.
+Otherwise it moves on to the lowest eligible item number above the
+current one, or, if there is none, to the lowest eligible item number.
+Domains and memories therefore take turns in the order 0, 1, 2, 3, 16, 17,
+and so on up to 31, and an item that is not eligible is passed over.
+
+Every granted slice is a turn, whatever its result. A slice preempted at
+any point after ``rts_gnt_i``, including the isolation handshake and the
+domain reset of the exit path, moves the rotation on just as a slice that
+passed or failed. While the set of eligible items does not change, each
+of ``N`` eligible items therefore gets exactly one slice in every ``N``
+consecutive slices. A preempted item resumes on its next turn, a domain at
+its next interval and a memory at its next word.
+
+A window too short for one interval of a domain plus the isolation
+handshake preempts every slice of that domain before it finishes an
+interval. The domain then makes no progress, its age grows until it misses
+its period and it raises the period-miss fault, while the memories are
+still tested on their own turns. An item whose enable is cleared is left
+with its state, and resumes where it stopped when it is enabled and
+comes round again.
 
 A domain's segment is its ``SEG`` value if that segment is in the
 service mask, otherwise the next service segment above it, wrapping from

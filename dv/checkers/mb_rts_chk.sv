@@ -23,7 +23,12 @@ module mb_rts_chk #(
     input logic              flt_evt_o,
     input logic              flt_cause_o,
     input logic [       7:0] flt_code_o,
-    input logic [       7:0] flt_item_o
+    input logic [       7:0] flt_item_o,
+    // rotation
+    input logic [       2:0] state,
+    input logic [       4:0] item,
+    input logic [       4:0] pick,
+    input logic [      31:0] eligible
 );
 
   // The shared table is included whole and the checker uses a few entries.
@@ -37,6 +42,7 @@ module mb_rts_chk #(
   localparam integer MEM_BASE = 16;
   localparam logic [12:0] WORDS_MAX = 13'((1 << MEM_AW) - 1);
   localparam integer OPS_W = 28 + MEM_AW;
+  localparam logic [2:0] STATE_PICK = 3'd1;
 
   // HISTORY
   // Earlier values are kept in flops rather than read with $past, so that
@@ -48,6 +54,7 @@ module mb_rts_chk #(
   logic own_q;
   logic [CLOSE_W-1:0] close_q;
   logic [OPS_W-1:0] operands_q;
+  logic turned_q;  // a slice has ended since the last pick
 
   wire [OPS_W-1:0] operands = {
     rts_eng_o, rts_mode_o, slice_dom_o, slice_seg_o, slice_mem_o, slice_words_o, slice_addr_o
@@ -63,6 +70,7 @@ module mb_rts_chk #(
       own_q      <= 1'b0;
       close_q    <= '0;
       operands_q <= '0;
+      turned_q   <= 1'b0;
     end else begin
       req_q      <= rts_req_o;
       win_q      <= rts_win_i;
@@ -70,6 +78,11 @@ module mb_rts_chk #(
       frz_q      <= frz;
       own_q      <= live && !rts_done_i;
       operands_q <= operands;
+      if (rts_done_i) begin
+        turned_q <= 1'b1;
+      end else if (state == STATE_PICK) begin
+        turned_q <= 1'b0;
+      end
       if (rts_win_i) begin
         close_q <= '0;
       end else if (close_q != '1) begin
@@ -131,6 +144,18 @@ module mb_rts_chk #(
       rts_busy_o |-> (32'(close_q) < RELEASE_LIMIT))
   else $error("rts_busy_o still high %0d cycles after the window closed", close_q);
 
+  // ROTATION
+  // Any slice, preempted or not, hands the turn to another eligible item.
+  rotation_moves :
+  assert property (@(posedge clk) disable iff (!rst_clk_n)
+      (state == STATE_PICK && turned_q && ((eligible & ~(32'd1 << item)) != '0)) |-> (pick != item))
+  else $error("rotation stayed on item %0d after its slice", item);
+
+  rotation_picks_eligible :
+  assert property (@(posedge clk) disable iff (!rst_clk_n)
+      (state == STATE_PICK && eligible != '0) |-> eligible[pick])
+  else $error("rotation picked item %0d, which is not eligible", pick);
+
   // PERIOD FAULT
   flt_event :
   assert property (@(posedge clk) disable iff (!rst_clk_n)
@@ -165,5 +190,9 @@ bind mb_rts mb_rts_chk #(
     .flt_evt_o    (flt_evt_o),
     .flt_cause_o  (flt_cause_o),
     .flt_code_o   (flt_code_o),
-    .flt_item_o   (flt_item_o)
+    .flt_item_o   (flt_item_o),
+    .state        (rts_state_q),
+    .item         (rts_item_q),
+    .pick         (pick),
+    .eligible     (eligible)
 );

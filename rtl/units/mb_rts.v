@@ -389,8 +389,10 @@ module mb_rts #(
           end
         end
 
+        // A preempted item gives up its turn as well, so a domain whose
+        // interval never fits a window cannot hold back the memories.
         S_RESULT: begin
-          rts_adv_q   <= !res_abort;
+          rts_adv_q   <= 1'b1;
           rts_state_q <= S_IDLE;
         end
       endcase
