@@ -103,7 +103,8 @@ flags (see Fault events).
      - [15:8] ``OUT``
      - RO
      - 0
-     - Bit ``r``: rail ``r`` is out of its window
+     - Bit ``r``: rail ``r`` is out (out of its window, or its last
+       conversion timed out, see Fault events)
    * -
      -
      - [23:16] ``PASSED``
@@ -267,14 +268,17 @@ rails of ``MON`` are measured round-robin in ascending order, 16 samples
 each, with conversions back to back. Clearing ``MON_EN`` or starting a run
 suspends monitoring at the end of the conversion in flight, and the rail's
 partial samples are discarded. Monitoring resumes with that rail, except
-after a passing run, which restarts it at the lowest rail of ``MON``.
+after a passing run, which restarts it at the lowest rail of ``MON``. A
+conversion that times out discards the rail's partial samples too, and
+monitoring goes on with the next rail of ``MON``.
 
 Monitoring applies hysteresis. A rail inside its window goes out when
 ``|DEV| > WINDOW``. A rail that is out comes back only when
 ``|DEV| <= WINDOW - HYST``, or when ``DEV`` is zero if ``HYST`` is not
-below ``WINDOW``. A run evaluates without hysteresis and sets ``OUT`` to
-``|DEV| > WINDOW``, whatever its earlier value. A config error leaves
-``OUT`` unchanged.
+below ``WINDOW``. A rail whose ``OUT`` bit was set by a timeout is out in
+the same sense and comes back by the same rule. A run evaluates without
+hysteresis and sets ``OUT`` to ``|DEV| > WINDOW``, whatever its earlier
+value. A config error leaves ``OUT`` unchanged.
 
 Fault events
 ~~~~~~~~~~~~
@@ -298,10 +302,33 @@ Fault events
      - ``SUP_CFG``
      - In the ``done`` cycle of a failing run
 
-The item is the rail number (0xFF for a bad ``COUNT`` or entry). The cause
-of ``MB_SRC_SUP`` is high while any ``OUT`` bit is set and in every event
-cycle, so the supply error cannot be cleared while a rail is out. A rail
-found out by a run stays out until a later measurement finds it back. The
-``OUT`` flags are on the power-on reset and are not written while the
+The item is the rail number (0xFF for a bad ``COUNT`` or entry). A
+monitored rail raises a window event only when it goes out, so a rail
+that is already out raises none while it stays out, whether a
+measurement or a timeout put it out.
+Every timeout raises its own event.
+
+The cause of ``MB_SRC_SUP`` is high while any ``OUT`` bit is set and in
+every event cycle, so the supply error cannot be cleared while a rail is
+out. A rail's ``OUT`` bit is set by either of:
+
+- a conversion timeout on that rail, in a run or in monitoring, from
+  ``SUP_TIMEOUT + 1`` cycles after the start pulse of the conversion,
+- a measurement of that rail that finds it out (``|DEV| > WINDOW`` in a
+  run, the hysteresis rule above in monitoring).
+
+It is cleared only by a later measurement of the same rail that finds it
+inside, that is ``|DEV| <= WINDOW`` in a run, or back under the hysteresis
+rule in monitoring. A measurement counts as later only if all 16 of its
+conversions started after the rail's last timeout, so a measurement that
+was already being evaluated when the timeout came cannot clear it. ``OUT``
+changes, and the cause falls if no other rail is out and no event is
+being raised, 22 cycles after the 16th ``adc_done_i`` of the measurement.
+
+This holds for a failed SUP stage as well. The failing rail keeps the
+cause high until a later run measures it inside its window or monitoring
+brings it back. A rail that is neither in a later run nor in ``MON``
+keeps the cause high until the power-on reset. ``OUT`` and the cause are
+on the power-on reset, and an evaluation does not write ``OUT`` while the
 freeze is high, so a warm reset keeps the supply error cause. The cause of
 ``MB_SRC_SUP_CFG`` is high in its event cycle only.

@@ -14,7 +14,8 @@ module mb_sup_chk #(
     input logic       timeout,
     input logic       conv_run,
     input logic [1:0] flt_evt,
-    input logic [1:0] flt_cause
+    input logic [1:0] flt_cause,
+    input logic       evaluate
 );
 
   localparam logic [2:0] ST_PASS = 3'd1;
@@ -73,6 +74,31 @@ module mb_sup_chk #(
     done |-> (status == ST_PASS || status == ST_FAIL || status == ST_ABORTED));
 
   // FAULT SOURCES
+  // The supply cause falls only after an evaluation has brought the last
+  // rail back, or after an event that had no rail out behind it.
+  logic cause_q;
+  logic evaluate_q;
+  logic event_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cause_q    <= 1'b0;
+      evaluate_q <= 1'b0;
+      event_q    <= 1'b0;
+    end else begin
+      cause_q    <= flt_cause[0];
+      evaluate_q <= evaluate;
+      event_q    <= flt_evt[0];
+    end
+  end
+
+  a_timeout_holds_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) timeout |=> flt_cause[0]);
+
+  a_cause_falls_on_evaluation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (cause_q && !flt_cause[0]) |-> (evaluate_q || event_q));
+
   a_cause_with_event :
   assert property (@(posedge clk) disable iff (!rst_n) (flt_evt & ~flt_cause) == 2'b00);
 
@@ -102,5 +128,6 @@ bind mb_sup mb_sup_chk #(
     .timeout  (sup_timeout),
     .conv_run (sup_conv_run_q),
     .flt_evt  (flt_evt_o),
-    .flt_cause(flt_cause_o)
+    .flt_cause(flt_cause_o),
+    .evaluate (div_valid)
 );

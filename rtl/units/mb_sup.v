@@ -134,6 +134,7 @@ module mb_sup #(
   // RAIL STATE
   reg     [              NRAIL-1:0] sup_out_q;  // retained through warm reset
   reg     [              NRAIL-1:0] sup_passed_q;
+  reg     [              NRAIL-1:0] sup_stale_q;  // timed out after its measurement launched
 
   // RUN
   reg     [                    1:0] sup_run_st_q;
@@ -344,6 +345,7 @@ module mb_sup #(
   wire [   WIN_W-1:0] eval_return_limit;
   wire                eval_mon_out;
   wire                eval_run_take;
+  wire                eval_stale;
   wire [         7:0] eval_code;
 
   assign eval_run = div_tag[SORT_TAG_W-1];
@@ -368,6 +370,7 @@ module mb_sup #(
       sup_out_q, {1'b0, eval_rail}
   ) ? (eval_magnitude > {1'b0, eval_return_limit}) : eval_beyond;
   assign eval_run_take = div_valid && eval_run && (sup_run_st_q != RUN_IDLE) && !sup_found_q;
+  assign eval_stale = rail_bit(sup_stale_q, {1'b0, eval_rail});
   assign eval_code = eval_negative ? MB_CODE_SUP_LOW : MB_CODE_SUP_HIGH;
 
   // RUN CONTROL
@@ -527,14 +530,30 @@ module mb_sup #(
   reg [7:0] flt_sup_item_d;
   reg [NRAIL-1:0] sup_out_d;
 
+  // A timed-out rail counts as out until a measurement started after the
+  // timeout finds it back. An evaluation still in the pipeline at the
+  // timeout is older, so it may not bring the rail back.
   always @(*) begin
     sup_out_d = sup_out_q;
     if (div_valid && !frz) begin
       if (!eval_run) begin
-        sup_out_d = rail_set(sup_out_q, eval_rail, eval_mon_out);
+        sup_out_d = rail_set(sup_out_q, eval_rail, eval_mon_out || eval_stale);
       end else if (!eval_cfg_bad) begin
-        sup_out_d = rail_set(sup_out_q, eval_rail, eval_beyond);
+        sup_out_d = rail_set(sup_out_q, eval_rail, eval_beyond || eval_stale);
       end
+    end
+    if (sup_timeout) begin
+      sup_out_d = rail_set(sup_out_d, adc_chan_o, 1'b1);
+    end
+  end
+
+  always @(posedge clk or negedge rst_clk_n) begin
+    if (!rst_clk_n) begin
+      sup_stale_q <= {NRAIL{1'b0}};
+    end else if (sup_timeout) begin
+      sup_stale_q <= rail_set(sup_stale_q, adc_chan_o, 1'b1);
+    end else if (sup_launch_q) begin
+      sup_stale_q <= rail_set(sup_stale_q, sup_launch_tag_q[RAIL_W:1], 1'b0);
     end
   end
 
@@ -567,13 +586,11 @@ module mb_sup #(
 
   always @(posedge clk or negedge rst_clk_n) begin
     if (!rst_clk_n) begin
-      flt_evt_o   <= 2'b00;
-      flt_code_o  <= 16'h0000;
-      flt_item_o  <= 16'h0000;
-      sup_cause_q <= 1'b0;
+      flt_evt_o  <= 2'b00;
+      flt_code_o <= 16'h0000;
+      flt_item_o <= 16'h0000;
     end else begin
-      flt_evt_o   <= flt_evt_d;
-      sup_cause_q <= (|sup_out_d) || flt_evt_d[0];
+      flt_evt_o <= flt_evt_d;
       if (flt_evt_d[0]) begin
         flt_code_o[7:0] <= flt_sup_code_d;
         flt_item_o[7:0] <= flt_sup_item_d;
@@ -588,11 +605,15 @@ module mb_sup #(
   assign flt_cause_o = {flt_evt_o[1], sup_cause_q};
 
   // RETAINED WINDOW STATE
+  // The cause is retained with the flags so that it does not drop while a
+  // warm reset holds the rest of the unit.
   always @(posedge clk or negedge rst_ret_clk_n) begin
     if (!rst_ret_clk_n) begin
-      sup_out_q <= {NRAIL{1'b0}};
+      sup_out_q   <= {NRAIL{1'b0}};
+      sup_cause_q <= 1'b0;
     end else begin
-      sup_out_q <= sup_out_d;
+      sup_out_q   <= sup_out_d;
+      sup_cause_q <= (|sup_out_d) || flt_evt_d[0];
     end
   end
 
