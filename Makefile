@@ -6,6 +6,7 @@ PYTHON_RUN = $(if $(findstring /,$(PYTHON)),$(abspath $(PYTHON)),$(PYTHON))
 export BUILD
 
 include tools/flow.mk
+include tools/layout.mk
 include formal/formal.mk
 include dv/coverage/coverage.mk
 
@@ -16,7 +17,7 @@ KNOWN_FAIL := dv/tests/known_fail.txt
 BUILDS := 0 1
 TOP_SIM = $(call sim_cmd,-f $(RTL_LIST) -f $(TB_LIST),tb_top) +PYTHON=$(PYTHON_RUN)
 
-.PHONY: check lint elab test unit budget mutants mutants-equiv synth gate golden fault-coverage clean
+.PHONY: check lint elab test unit budget mutants mutants-equiv synth gate pnr golden fault-coverage clean
 
 # Coverage is run apart (make coverage): its Verilator models take about a
 # quarter of an hour each to compile, see the README's known issues.
@@ -126,6 +127,41 @@ gate:
 	  BUILD=$(BUILD)/gate SIM_CMD='$(call gate_sim_cmd,'$$netlist') +PYTHON=$(PYTHON_RUN)' \
 	    SIM_SEED_FMT='$(call sim_seed_arg,%s)' scripts/regress.sh $(BUILD)/gate/list.b$$b || exit 1; \
 	done
+
+# LAYOUT
+# Both builds are past 40,000 cells (the small one has some 63,000), so each
+# unit of the large build is laid out and proved alone, at its own parameter
+# defaults. The March engine with its sixteen collars is past that size too:
+# it runs at half its memories and groups, and one collar and the failure
+# log also run alone. Largest first.
+PNR_RUNS := mb_lbist mb_mbist mb_pm mb_sup mb_clk mb_col_log mb_rts mb_crc \
+  mb_reg mb_seq mb_col mb_flt
+PNR_PARAMS_mb_mbist := NMEM=8 NGRP=2
+PNR_BUILD := 0
+# At most two runs of four cores each, for a machine shared with others
+PNR_JOBS := 2
+PNR_CORES := 4
+
+pnr:
+	@mkdir -p $(BUILD)/pnr
+	@$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-,$(PNR_RUNS)); status=$$?; \
+	  $(PYTHON) pnr/report.py $(BUILD)/pnr $(PNR_RUNS) || status=1; exit $$status
+
+pnr-%:
+	@rm -rf $(BUILD)/pnr/$* && mkdir -p $(BUILD)/pnr/$*/flow
+	@echo "layout $* started"
+	@start=$$(date +%s); \
+	  $(call layout_synth_cmd,$*,$(PNR_BUILD),$(BUILD)/pnr/$*/synth,$(PNR_PARAMS_$*)) \
+	    > $(BUILD)/pnr/$*/synth.log 2>&1 || { echo "synthesis of $* failed, see $(BUILD)/pnr/$*/synth.log"; exit 1; }; \
+	  synth=$$(date +%s); \
+	  $(call layout_cmd,$*,$(call layout_synth_netlist,$(BUILD)/pnr/$*/synth,$*),$(BUILD)/pnr/$*/flow,$(PNR_CORES)) \
+	    > $(BUILD)/pnr/$*/flow.log 2>&1 || { echo "layout of $* failed, see $(BUILD)/pnr/$*/flow.log"; exit 1; }; \
+	  layout=$$(date +%s); \
+	  $(call equiv_cmd,$*,$(PNR_BUILD),$(BUILD)/pnr/$*/flow/results/ihp-sg13g2/$*/base/6_final.v,$(call layout_synth_stages,$(BUILD)/pnr/$*/synth),$(BUILD)/pnr/$*/equiv,$(PNR_PARAMS_$*)); \
+	  equiv_status=$$?; done=$$(date +%s); \
+	  printf "synthesis %s\nlayout %s\nequivalence %s\n" $$((synth - start)) $$((layout - synth)) $$((done - layout)) \
+	    > $(BUILD)/pnr/$*/times; \
+	  echo "layout $* finished"; exit $$equiv_status
 
 # INDEPENDENT MODEL
 # Regenerates the golden include and the logic-test cases from the Python model.
