@@ -26,7 +26,11 @@ cp "$netlist" "$work/in/net.v"
 cp -r "$stages" "$work/in/stages"
 
 # CLOCKS
-clocks=$(sed -n 's/^ *input *\(\[[^]]*\] *\)\?\(clk\|clk_ref\|mclk_i\) *;.*/\2/p' "$work/in/ref.v" | sort -u)
+# A clock bus is named bit by bit.
+clocks=$(sed -n 's/^ *input *\(\[\([0-9]*\):0\] *\)\?\(clk\|clk_ref\|mclk_i\) *;.*/\3 \2/p' "$work/in/ref.v" |
+  while read -r name msb; do
+    if [ -z "$msb" ]; then echo "$name"; else seq -f "$name[%g]" 0 "$msb"; fi
+  done)
 clock_list=$(printf "'%s', " $clocks | sed 's/, $//')
 count=$(echo $clocks | wc -w)
 
