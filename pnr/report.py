@@ -29,12 +29,17 @@ def run_figures(run_dir, top):
     flow = run_dir / "flow"
     figures = {}
 
-    # cells as synthesized and as routed, and the routed area
-    for stage, key, name in (("2_1_floorplan", "floorplan__design__instance__count__stdcell", "cells_in"),
-                             ("6_report", "finish__design__instance__count__stdcell", "cells"),
-                             ("6_report", "finish__design__instance__area__stdcell", "area")):
-        metrics_path = flow / "logs" / base / f"{stage}.json"
-        metrics = json.loads(read(metrics_path))
+    # cells as synthesized (instances of the netlist given to the flow)
+    netlist = read(flow / "results" / base / "1_2_yosys.v")
+    figures["cells_in"] = len(re.findall(r"^\s+\w+\s+(?:\\\S+|[\w$]+)\s*\($", netlist, re.M))
+    if figures["cells_in"] == 0:
+        raise Missing("no cell in the synthesized netlist")
+
+    # cells and area as routed, fill cells aside
+    metrics_path = flow / "logs" / base / "6_report.json"
+    metrics = json.loads(read(metrics_path))
+    for key, name in (("finish__design__instance__count__stdcell", "cells"),
+                      ("finish__design__instance__area__stdcell", "area")):
         if key not in metrics:
             raise Missing(f"no {key} in {metrics_path}")
         figures[name] = float(metrics[key])
