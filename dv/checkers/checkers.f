@@ -11,3 +11,4 @@ dv/checkers/mb_lbist_chk.sv
 dv/checkers/mb_rts_chk.sv
 dv/checkers/tb_mem_inv_chk.sv
 dv/checkers/tb_lbist_inv_chk.sv
+dv/checkers/tb_iso_order_chk.sv
