@@ -10,6 +10,7 @@ module mb_iso_bfm (
   // SETTINGS
   int unsigned ack_delay = 2;  // cycles from a request edge to the matching acknowledge edge
   bit          never_ack;  // acknowledge never rises
+  int unsigned late_delay;  // nonzero: rise this many cycles after every request rise, withdrawn or not
 
   // FIGURES
   int unsigned requests;
@@ -26,11 +27,21 @@ module mb_iso_bfm (
     never_ack = on;
   endtask
 
+  // set_late(cycles): the acknowledge of every request comes after this many
+  // cycles even when the request has been withdrawn meanwhile, and falls
+  // ack_delay cycles after the request is low; 0 returns to the normal mode
+  task automatic set_late(input int unsigned cycles);
+    late_delay = cycles;
+  endtask
+
   logic        req_q;
   int unsigned count_q;
   logic        pending_q;
   bit          acked;  // the domain's outputs were clamped during the current isolation
   logic        iso_q;  // request or acknowledge was high in the previous cycle
+  int unsigned late_count;
+  bit          late_armed;
+  int unsigned fall_count;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -42,8 +53,29 @@ module mb_iso_bfm (
     end else begin
       req_q <= iso_req;
 
-      // acknowledge follows the request after ack_delay cycles
-      if (iso_req !== req_q) begin
+      // late mode: the rise is owed to every request edge, the fall waits for a low request
+      if (late_delay != 0) begin
+        if (iso_req === 1'b1 && req_q !== 1'b1) begin
+          late_armed = 1'b1;
+          late_count = late_delay;
+        end else if (late_armed) begin
+          if (late_count <= 1) begin
+            late_armed = 1'b0;
+            fall_count = ack_delay;
+            if (!never_ack) iso_ack <= 1'b1;
+          end else begin
+            late_count--;
+          end
+        end
+        if (!late_armed && iso_ack === 1'b1 && iso_req !== 1'b1) begin
+          if (fall_count <= 1) iso_ack <= 1'b0;
+          else fall_count--;
+        end else if (iso_req === 1'b1) begin
+          fall_count = ack_delay;
+        end
+        pending_q <= 1'b0;
+      end else if (iso_req !== req_q) begin
+        // acknowledge follows the request after ack_delay cycles
         pending_q <= 1'b1;
         count_q   <= ack_delay;
       end else if (pending_q) begin
@@ -54,7 +86,7 @@ module mb_iso_bfm (
           count_q <= count_q - 1;
         end
       end
-      if (ack_delay == 0 && iso_req !== req_q) begin
+      if (late_delay == 0 && ack_delay == 0 && iso_req !== req_q) begin
         pending_q <= 1'b0;
         iso_ack   <= (iso_req === 1'b1) && !never_ack;
       end

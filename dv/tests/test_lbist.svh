@@ -30,6 +30,8 @@ localparam int LBT_ST_CHK_DONE = 4;
 localparam int LBT_ST_CHK_FAIL = 5;
 
 // RUN TIMING AND MODES
+localparam int LBT_LATE_ACK = 12;  // responder delay from a request to its late acknowledge
+localparam int LBT_LATE_OFFSETS = 24;  // stop offsets from the request, past the acknowledge
 localparam int LBT_LOGIC_BUDGET = 1_710_000;  // two pairs on 200-flop chains
 localparam int LBT_KEY_TO_ENGINE = 2;  // mb_reg pulse, then the arbiter's registered decision
 localparam logic [5:0] LBT_CONTINUE = 6'b000001;
@@ -60,6 +62,7 @@ longint          lbt_rst_rise   [MB_NDOM];
 longint          lbt_tm_fall    [MB_NDOM];
 int unsigned     lbt_rst_cycles [MB_NDOM];
 int unsigned     lbt_rst_pulses [MB_NDOM];
+int unsigned     lbt_rst_unclamped[MB_NDOM];  // domain reset cycles with the clamps low
 longint          lbt_se_fall_at [MB_NDOM];
 longint          lbt_cap_first  [MB_NDOM];
 longint          lbt_cap_last   [MB_NDOM];
@@ -92,6 +95,7 @@ task automatic lbt_mon_clear();
     lbt_tm_fall[d] = -1;
     lbt_rst_cycles[d] = 0;
     lbt_rst_pulses[d] = 0;
+    lbt_rst_unclamped[d] = 0;
     lbt_cap_first[d] = -1;
   end
 endtask
@@ -142,6 +146,7 @@ always @(posedge clk) begin
         lbt_rst_pulses[d]++;
       end
       if (dom_rst_n[d] === 1'b0) lbt_rst_cycles[d]++;
+      if (dom_rst_n[d] === 1'b0 && clamp[d] !== 1'b1) lbt_rst_unclamped[d]++;
       if (lbt_prev_rst[d] === 1'b0 && dom_rst_n[d] === 1'b1) lbt_rst_rise[d] = cycle;
       if (lbt_prev_tm[d] === 1'b1 && test_mode[d] === 1'b0) lbt_tm_fall[d] = cycle;
       if (lbt_trace && (iso_req[d] !== lbt_prev_iso[d] || iso_ack[d] !== lbt_prev_ack[d] ||
@@ -166,6 +171,7 @@ bit lbt_stuck_on    [MB_NDOM];
 bit lbt_ack_never   [MB_NDOM];
 bit lbt_ack_force   [MB_NDOM];
 bit lbt_reset_excuse[MB_NDOM];
+int unsigned lbt_ack_late[MB_NDOM];
 
 for (genvar d = 0; d < MB_NDOM; d++) begin : g_lbt_dom
 `ifndef MB_TB_PLAIN_CHAINS
@@ -176,6 +182,7 @@ for (genvar d = 0; d < MB_NDOM; d++) begin : g_lbt_dom
   end
 `endif
   always @(lbt_ack_never[d]) g_dom[d].iso.set_never_ack(lbt_ack_never[d]);
+  always @(lbt_ack_late[d]) g_dom[d].iso.set_late(lbt_ack_late[d]);
 
   always @(lbt_ack_force[d]) begin
     if (lbt_ack_force[d]) force iso_ack[d] = 1'b1;
@@ -1184,9 +1191,12 @@ endtask
 
 task automatic test_lbist_late_ack();
   int dom;
+  int doms[$];
+  bit done;
   longint unsigned start;
   lbt_setup(lbt_case_name("short"));
   dom = (BUILD == 1) ? 0 : 2;
+  doms.push_back(dom);
   lbt_set_domains(4'(1 << dom));
   lbt_ack_never[dom] = 1'b1;
   lbt_reset_excuse[dom] = 1'b1;
@@ -1201,20 +1211,57 @@ task automatic test_lbist_late_ack();
   lbt_reset_excuse[dom] = 1'b0;
   lbt_check_events("withdraw");
 
-  // the acknowledge arrives late: nothing was clamped, so it gets no reset
+  // an acknowledge after the withdrawal owes no reset and holds off the next request
   lbt_mon_clear();
   lbt_ack_force[dom] = 1'b1;
-  start = cycle;
-  while (lbt_rst_fall[dom] < 0 && cycle - start < 100) @(posedge clk);
-  check_eq("late acknowledge: domain resets", lbt_rst_pulses[dom], 0);
-  check(lbt_iso_rise[dom] < 0 && lbt_clamp_rise[dom] < 0, "late acknowledge raised the isolation");
-  lbt_ack_force[dom] = 1'b0;
+  clocks(60);
+  check(lbt_rst_pulses[dom] == 0 && lbt_rst_unclamped[dom] == 0,
+        "late acknowledge: domain reset on a domain that was never clamped");
+  check(iso_req[dom] === 1'b0 && clamp[dom] === 1'b0 && test_mode[dom] === 1'b0,
+        "late acknowledge raised the isolation");
   lbt_ack_never[dom] = 1'b0;
-  clocks(10);
-
-  // a normal run afterwards passes
   lbt.mask_sw = 4'h1;
   lbt_program_run();
+  lbt_sw_start('0);
+  clocks(60);
+  check(lbt_iso_rise[dom] < 0, "new request while the late acknowledge is still high");
+  start = cycle;
+  lbt_ack_force[dom] = 1'b0;
+  while (iso_req[dom] !== 1'b1 && cycle - start < 100) @(posedge clk);
+  check(iso_req[dom] === 1'b1, "no request once the late acknowledge fell");
+  lbt_wait_status(ST_SW_DONE, 200_000, done);
+  check(done, "run after the late acknowledge did not finish");
+  lbt_check_result("after_forced_ack");
+  lbt_check_signatures("after_forced_ack", doms);
+  check_eq("after_forced_ack: unclamped domain reset cycles", lbt_rst_unclamped[dom], 0);
+  lbt_check_events("after_forced_ack");
+
+  // late acknowledges from the responder, with the stop swept across the handshake
+  lbt_ack_late[dom] = LBT_LATE_ACK;
+  for (int offset = 0; offset < LBT_LATE_OFFSETS; offset++) begin
+    string what;
+    what = $sformatf("late_ack_offset_%0d", offset);
+    lbt_sw_start('0);
+    while (iso_req[dom] !== 1'b1) @(posedge clk);
+    clocks(offset);
+    lbt_stop(what);
+    start = cycle;
+    while ((iso_ack[dom] !== 1'b0 || iso_req[dom] !== 1'b0) && cycle - start < 200) @(posedge clk);
+    clocks(8);
+    check(iso_ack[dom] === 1'b0 && iso_req[dom] === 1'b0, {what, ": isolation still held"});
+    check_eq({what, ": unclamped domain reset cycles"}, lbt_rst_unclamped[dom], 0);
+    if (lbt_clamp_rise[dom] < 0) begin
+      check_eq({what, ": domain resets without clamps"}, lbt_rst_pulses[dom], 0);
+      check(lbt_ack_rise[dom] >= 0, {what, ": the responder gave no late acknowledge"});
+    end
+    wr(REG_STATUS, 32'h0000_000C);
+    wr(LBT_STATUS, 32'h0000_00F6);
+  end
+  lbt_ack_late[dom] = 0;
+  check_flt("late acknowledges");
+
+  // a normal run afterwards passes
+  clocks(10);
   lbt_sw_run("after_late_ack");
 endtask
 

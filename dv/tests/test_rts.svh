@@ -384,27 +384,43 @@ endtask
 
 // PREEMPTION AT EVERY CYCLE OF A MEMORY SLICE AND ACROSS A LOGIC SLICE
 // ISOLATION RULES AT THE PORTS
-// A clamped domain is released only after a domain reset. A request that
-// is withdrawn before the clamps rise owes no reset, even if its
-// acknowledge comes, and a domain reset outside the clamps is an error
-// because it can hit a domain that is back in service.
-bit              rts_clamp_seen     [MB_NDOM];
-bit              rts_reset_in_clamp [MB_NDOM];
-bit              rts_req_seen       [MB_NDOM];
-bit              rts_reset_in_req   [MB_NDOM];
-int unsigned     rts_withdrawals;
-int unsigned     rts_stray_resets;
+// A clamped domain is released only after a domain reset. A request that is
+// withdrawn before the clamps rose owes no reset, even when its acknowledge
+// comes later, and a domain that was never clamped never sees a reset.
+bit          rts_clamp_seen     [MB_NDOM];
+bit          rts_reset_in_clamp [MB_NDOM];
+bit          rts_req_seen       [MB_NDOM];
+bit          rts_reset_in_req   [MB_NDOM];
+bit          rts_ack_seen       [MB_NDOM];
+bit          rts_unclamped_seen [MB_NDOM];
+int unsigned rts_withdrawals;
+int unsigned rts_late_acks;  // acknowledges that rose after their request was withdrawn
+int unsigned rts_unclamped_resets;
+int unsigned rts_ack_late       [MB_NDOM];
+
+for (genvar d = 0; d < MB_NDOM; d++) begin : g_rts_dom
+  always @(rts_ack_late[d]) g_dom[d].iso.set_late(rts_ack_late[d]);
+end
 
 always @(posedge clk) begin
   for (int d = 0; d < MB_NDOM; d++) begin
     if (rst_ret_n !== 1'b1) begin
       rts_clamp_seen[d] = 1'b0;
       rts_req_seen[d]   = 1'b0;
+      rts_ack_seen[d]   = 1'b0;
+      rts_unclamped_seen[d] = 1'b0;
       continue;
     end
+
+    // no reset reaches a domain without its clamps
     if (dom_rst_n[d] === 1'b0 && clamp[d] !== 1'b1) begin
-      rts_stray_resets++;
-      fail($sformatf("domain %0d: domain reset outside its clamps", d));
+      if (!rts_unclamped_seen[d]) begin
+        rts_unclamped_resets++;
+        fail($sformatf("domain %0d: domain reset while the domain is not clamped", d));
+      end
+      rts_unclamped_seen[d] = 1'b1;
+    end else begin
+      rts_unclamped_seen[d] = 1'b0;
     end
 
     // clamps
@@ -415,11 +431,13 @@ always @(posedge clk) begin
     end
     rts_clamp_seen[d] = clamp[d] === 1'b1;
 
-    // requests withdrawn without a reset
+    // requests withdrawn without a reset, and acknowledges after them
     if (iso_req[d] === 1'b1 && !rts_req_seen[d]) rts_reset_in_req[d] = 1'b0;
     if (iso_req[d] === 1'b1 && dom_rst_n[d] === 1'b0) rts_reset_in_req[d] = 1'b1;
     if (iso_req[d] !== 1'b1 && rts_req_seen[d] && !rts_reset_in_req[d]) rts_withdrawals++;
+    if (iso_req[d] !== 1'b1 && iso_ack[d] === 1'b1 && !rts_ack_seen[d]) rts_late_acks++;
     rts_req_seen[d] = iso_req[d] === 1'b1;
+    rts_ack_seen[d] = iso_ack[d] === 1'b1;
   end
 end
 
@@ -472,7 +490,8 @@ task automatic rts_logic_check(input int dom, input int unsigned trials);
            "LAST after a preempted logic slice");
   rts_slices.delete();
   figure("rts_isolation_withdrawals", rts_withdrawals);
-  figure("rts_stray_domain_resets", rts_stray_resets);
+  figure("rts_late_acknowledges", rts_late_acks);
+  check_eq("domain resets without clamps", rts_unclamped_resets, 0);
 endtask
 
 // The logic sweep starts past the isolation handshake; rts_preempt_iso
@@ -529,6 +548,21 @@ task automatic test_rts_preempt();
   check_flt("preemption");
 endtask
 
+localparam int RTS_LATE_ACK_MIN = 4;
+localparam int RTS_LATE_ACK_MAX = 16;
+
+// rts_wait_ack_low(what, dom): the responder has dropped a late acknowledge
+task automatic rts_wait_ack_low(input string what, input int dom);
+  int unsigned waited;
+  waited = 0;
+  while (iso_ack[dom] !== 1'b0 && waited < 100) begin
+    @(posedge clk);
+    waited++;
+  end
+  check(iso_ack[dom] === 1'b0, {what, ": acknowledge still high"});
+  clocks(4);
+endtask
+
 // Preemption inside the isolation handshake of a logic slice, where a
 // request withdrawn before its acknowledge is seen owes no domain reset.
 task automatic test_rts_preempt_iso();
@@ -544,6 +578,18 @@ task automatic test_rts_preempt_iso();
       trials++;
     end
   end
+
+  // the responder acknowledges late, also after the request was withdrawn
+  for (int delay = RTS_LATE_ACK_MIN; delay <= RTS_LATE_ACK_MAX; delay += 4) begin
+    rts_ack_late[dom] = delay;
+    for (int offset = 0; offset < RTS_ISO_OFFSETS; offset++) begin
+      rts_preempt_trial($sformatf("late acknowledge %0d, offset %0d", delay, offset), offset);
+      rts_wait_ack_low($sformatf("late acknowledge %0d, offset %0d", delay, offset), dom);
+      trials++;
+    end
+  end
+  rts_ack_late[dom] = 0;
+  check(rts_late_acks != 0, "no acknowledge came after a withdrawn request");
   rts_logic_check(dom, trials);
   rd_check(SCHED_PREEMPTS, 32'(trials), '1, "PREEMPTS");
   figure("rts_release_worst_isolation_cycles", rts_release_worst);
