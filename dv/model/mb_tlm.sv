@@ -84,6 +84,10 @@ package mb_tlm_pkg;
     int unsigned        post_max;
     bit                 hangs;  // a stage waits for an engine that never answers
 
+    // HUNG ENGINES, indexed by MB_ENG_* (the same number as the stage)
+    bit                 eng_stuck                                                [      NSTG];  // ignores its abort
+    bit                 eng_hung                                                 [      NSTG];  // busy past the abort limit
+
     function new(int build_sel = 0);
       build = build_sel;
       power_on_reset();
@@ -108,6 +112,10 @@ package mb_tlm_pkg;
       reg_status = '0;
       post_done  = 1'b0;
       post_pass  = 1'b0;
+      foreach (eng_hung[e]) begin
+        eng_hung[e]  = 1'b0;
+        eng_stuck[e] = 1'b0;
+      end
     endfunction
 
     // warm_reset(): software registers back to reset, the bank recovers an interrupted POST
@@ -171,6 +179,19 @@ package mb_tlm_pkg;
     function void set_engine(int stage, logic [2:0] status, logic [3:0] unit, logic [7:0] code,
                              logic [7:0] item, int unsigned cycles);
       engine[stage] = '{1'b1, status, unit, code, item, cycles};
+    endfunction
+
+    // engine_hang(engine): no answer within the abort limit, so the engine is
+    // released with a fatal fault and refused until its busy falls
+    function void engine_hang(int e);
+      eng_hung[e] = 1'b1;
+      flt_event(MB_SRC_WDOG, MB_CODE_ENG_HUNG, 8'(e));
+    endfunction
+
+    // engine_recover(engine): its busy has fallen
+    function void engine_recover(int e);
+      eng_hung[e]  = 1'b0;
+      eng_stuck[e] = 1'b0;
     endfunction
 
     function int lowest_unrecorded();
@@ -253,8 +274,8 @@ package mb_tlm_pkg;
         end
       end else if (!engine[stage].present || engine[stage].cycles >= wdog[stage]) begin
         rec = record(MB_ST_FAIL, MB_UNIT_SEQ, MB_CODE_WDOG, 8'(stage));
-        length = wdog[stage] + (engine[stage].present ? 0 : ABORT_TIMEOUT);
-        spread = engine[stage].present ? ABORT_TIMEOUT : 0;
+        length = wdog[stage] + ((engine[stage].present && !eng_stuck[stage]) ? 0 : ABORT_TIMEOUT);
+        spread = (engine[stage].present && !eng_stuck[stage]) ? ABORT_TIMEOUT : 0;
       end else begin
         rec = record(engine[stage].status, engine[stage].unit, engine[stage].code,
                      engine[stage].item);
@@ -356,6 +377,15 @@ package mb_tlm_pkg;
         foreach (fail_at[i]) if (fail_at[i] < fail_at[best]) best = i;
         fail_time[fail_stage[best]] = fail_at[best];
         if (!first[31]) first = first_record(fail_stage[best], fails[best]);
+        // a stuck engine is hung at the abort limit, before its stage records
+        if (fails[best][15:8] == MB_CODE_WDOG && fails[best][7:4] == MB_UNIT_SEQ &&
+            eng_stuck[fail_stage[best]]) begin
+          engine_hang(fail_stage[best]);
+        end
+        // a stage refused on a hung engine is a fault of its own
+        if (fails[best][15:8] == MB_CODE_ENG_HUNG) begin
+          flt_event(MB_SRC_WDOG, MB_CODE_ENG_HUNG, 8'(fail_stage[best]));
+        end
         // every stage watchdog is fatal, the CLK stage's counted by the clock monitor
         if (fails[best][15:8] == MB_CODE_WDOG &&
             (fails[best][7:4] == MB_UNIT_SEQ || fails[best][7:4] == MB_UNIT_CLK)) begin
@@ -379,6 +409,10 @@ package mb_tlm_pkg;
         rec = record(MB_ST_SKIPPED, MB_UNIT_SEQ, MB_CODE_DISABLED, 8'(s));
       end else if (parent[s] != MB_STG_NONE && !satisfied(parent[s])) begin
         rec = record(MB_ST_SKIPPED, MB_UNIT_SEQ, MB_CODE_PARENT, 8'(parent[s]));
+      end else if (eng_hung[s]) begin
+        // not started, failed at its decision
+        rec = record(MB_ST_FAIL, MB_UNIT_SEQ, MB_CODE_ENG_HUNG, 8'(s));
+        length = 1;
       end else begin
         engine_outcome(s, rec, length, hang, spread);
       end
