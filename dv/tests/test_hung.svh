@@ -1,0 +1,270 @@
+// HUNG ENGINES
+// A test holds an engine busy by forcing its busy high and its done low at the
+// top, from the first cycle of an abort, so that the engine itself finishes
+// its abort unseen and goes idle while the arbiter still sees it busy.
+localparam int HUNG_EVENT_SLACK = 8;  // abort to hung event beyond the abort limit
+localparam int HUNG_QUIET_CYCLES = 300;
+localparam int HUNG_IMG_LIMIT = 300;
+
+bit              hung_arm       [MB_NUM_ENG];
+bit              hung_hold      [MB_NUM_ENG];
+longint unsigned hung_abort_at  [MB_NUM_ENG];
+int unsigned     hung_starts    [MB_NUM_ENG];  // starts issued while held busy
+
+for (genvar e = 0; e < MB_NUM_ENG; e++) begin : g_hung
+  always @(posedge clk) begin
+    if (hung_arm[e] && dut.eng_abort[e] === 1'b1) begin
+      hung_arm[e] = 1'b0;
+      hung_abort_at[e] = cycle;
+      hung_hold[e] = 1'b1;
+    end
+    if (hung_hold[e] && dut.eng_start[e] === 1'b1) hung_starts[e]++;
+  end
+
+  always @(hung_hold[e]) begin
+    if (hung_hold[e]) begin
+      force dut.eng_busy[e] = 1'b1;
+      force dut.eng_done[e] = 1'b0;
+    end else begin
+      release dut.eng_busy[e];
+      release dut.eng_done[e];
+    end
+  end
+end
+
+// FAULT EVENTS AT THE COLLECTOR INPUTS
+typedef struct {
+  longint unsigned cycle;
+  int              source;
+  logic [7:0]      code;
+  logic [7:0]      item;
+} hung_event_t;
+
+hung_event_t hung_events[$];
+
+always @(posedge clk) begin
+  if (rst_ret_n === 1'b1) begin
+    for (int s = 0; s < MB_NUM_SRC; s++) begin
+      if (dut.flt_evt[s] === 1'b1)
+        hung_events.push_back('{cycle, s, dut.flt_code[8*s+:8], dut.flt_item[8*s+:8]});
+    end
+  end
+end
+
+// ENGINE PORT ACTIVITY
+int unsigned hung_iso_rises;
+int unsigned hung_ahb_cycles;
+logic [MB_NDOM-1:0] hung_iso_q;
+
+always @(posedge clk) begin
+  if (rst_ret_n === 1'b1) begin
+    for (int d = 0; d < MB_NDOM; d++) if (iso_req[d] === 1'b1 && hung_iso_q[d] !== 1'b1) hung_iso_rises++;
+    if (htrans !== 2'b00) hung_ahb_cycles++;
+  end
+  hung_iso_q = iso_req;
+end
+
+task automatic hung_quiet_clear();
+  hung_iso_rises = 0;
+  hung_ahb_cycles = 0;
+  foreach (hung_starts[e]) hung_starts[e] = 0;
+endtask
+
+// hung_wait_event(what, engine): the hung fault of an engine after its abort
+task automatic hung_wait_event(input string what, input int e);
+  longint unsigned limit;
+  int found;
+  limit = cycle + 100;
+  while (!hung_hold[e] && cycle < limit) @(posedge clk);
+  check(hung_hold[e], {what, ": the engine was never aborted"});
+  if (!hung_hold[e]) return;
+  limit = hung_abort_at[e] + mb_tlm_pkg::ABORT_TIMEOUT + HUNG_EVENT_SLACK;
+  found = -1;
+  forever begin
+    foreach (hung_events[i]) begin
+      if (found < 0 && hung_events[i].cycle > hung_abort_at[e] &&
+          hung_events[i].source == MB_SRC_WDOG && hung_events[i].code == MB_CODE_ENG_HUNG)
+        found = i;
+    end
+    if (found >= 0 || cycle > limit) break;
+    @(posedge clk);
+  end
+  check(found >= 0, $sformatf("%s: no hung-engine fault within %0d cycles of the abort", what,
+                              mb_tlm_pkg::ABORT_TIMEOUT + HUNG_EVENT_SLACK));
+  if (found < 0) return;
+  figure({what, "_abort_to_hung_cycles"}, hung_events[found].cycle - hung_abort_at[e]);
+  check_eq({what, ": hung fault item"}, hung_events[found].item, e);
+  check(hung_events[found].cycle - hung_abort_at[e] >= mb_tlm_pkg::ABORT_TIMEOUT - 2, $sformatf(
+        "%s: hung fault %0d cycles after the abort, before the abort limit", what,
+        hung_events[found].cycle - hung_abort_at[e]));
+  clocks(4);
+  check(err_n === 1'b0, {what, ": err_n_o high 4 cycles after the hung fault"});
+  check(err_n_seen === 1'b0 && err_fall_cycle <= hung_events[found].cycle + 4,
+        {what, ": err_n_o missed its bound after the hung fault"});
+endtask
+
+// hung_owner_check(what, engine): the owner is released at the abort limit
+task automatic hung_owner_check(input string what, input int e);
+  rd_check(SEQ_OWNER, 32'h0, 32'h3 << (2 * e), {what, ": OWNER of the hung engine"});
+endtask
+
+// hung_keyed_post(what, enables): a keyed POST of the given stages, recorded against the model
+task automatic hung_keyed_post(input string what, input logic [4:0] enables);
+  bit done;
+  tlm.stg_en = enables;
+  seq_configure();
+  post_start_key();
+  tlm.post();
+  tlm.print_bank(what);
+  wait_post_done(tlm.post_max + 200, done);
+  check(done, {what, ": POST did not finish"});
+  check(post_pass === tlm.post_pass, {what, ": post_pass_o"});
+  check_bank(what);
+  rd_check(REG_STATUS, 32'h1, 32'h0000_0001, {what, ": STATUS.POST_DONE"});
+  wr(REG_STATUS, 32'h3);
+endtask
+
+// LOGIC ENGINE HELD BUSY AFTER A STOP KEY
+task automatic test_hung_lbist();
+  int dom;
+  bit done;
+  logic [31:0] data;
+  dom = 0;
+  lbt_setup(lbt_case_name("short"));
+  engines_setup();
+  wr(FLT_MIN_ACT, 32'd16);
+  lbt_set_domains(4'(1 << dom));
+
+  // stop a software run inside its shift and hold the engine busy
+  hung_events.delete();
+  hung_arm[MB_ENG_LBIST] = 1'b1;
+  lbt_sw_start('0);
+  while (lbt_first_shift[dom] < 0) @(posedge clk);
+  clocks(20);
+  run_key(MB_TGT_LBIST, KEY_STOP);
+  hung_wait_event("lbist", MB_ENG_LBIST);
+  tlm.engine_hang(MB_ENG_LBIST);
+  clocks(20);
+  hung_owner_check("lbist", MB_ENG_LBIST);
+  rd_check(REG_STATUS, 32'hC, ST_SW_EVENTS, "lbist: SW_DONE and SW_FAIL after the release");
+  wr(REG_STATUS, ST_SW_EVENTS);
+  lbt.result = {MB_ST_ABORTED, MB_UNIT_LBIST, MB_CODE_NONE, 8'h00};
+  lbt_check_result("lbist stopped");
+  wr(LBT_STATUS, 32'h0000_00F6);
+  check_flt("lbist hung");
+
+  // software key and self-check key are refused, and nothing starts
+  hung_quiet_clear();
+  run_key(MB_TGT_LBIST);
+  tlm.flt_event(MB_SRC_BUSY, MB_CODE_BUSY, 8'(MB_TGT_LBIST));
+  clocks(HUNG_QUIET_CYCLES);
+  wr(REG_SELFCHK, {27'd0, 1'b0, MB_KEY_START});
+  tlm.flt_event(MB_SRC_BUSY, MB_CODE_BUSY, 8'h0F);
+  clocks(HUNG_QUIET_CYCLES);
+  rd_check(REG_STATUS, 32'h1 << ST_BUSY_REFUSED, 32'h1 << ST_BUSY_REFUSED,
+           "lbist: STATUS.BUSY_REFUSED");
+  rd_check(REG_STATUS, 32'h0, ST_SW_EVENTS, "lbist: no software run ended");
+  wr(REG_STATUS, 32'h1 << ST_BUSY_REFUSED);
+  check_flt("lbist keys refused");
+
+  // a slice waits
+  if (BUILD == 0) begin
+    wr(SCHED_ITEM_EN, 32'(1) << dom);
+    rts_enable();
+    rts_window(1'b1);
+    clocks(HUNG_QUIET_CYCLES);
+    check(rts_busy === 1'b0, "lbist: slice granted on a busy engine");
+    rts_window(1'b0);
+    rts_enable(1'b0);
+  end
+
+  // a keyed POST records LOGIC as failed on the hung engine, once and in order
+  hung_keyed_post("lbist hung POST", 5'b01000);
+  check_eq("lbist: starts while held busy", hung_starts[MB_ENG_LBIST], 0);
+  check_eq("lbist: isolation requests while held busy", hung_iso_rises, 0);
+  check_flt("lbist hung POST", 1'b1);
+
+  // release: software run, POST and slice work again
+  hung_hold[MB_ENG_LBIST] = 1'b0;
+  tlm.engine_recover(MB_ENG_LBIST);
+  clocks(10);
+  lbt_sw_run("lbist after release");
+  if (BUILD == 0) begin
+    hung_quiet_clear();
+    rts_enable();
+    rts_window(1'b1);
+    clocks(HUNG_QUIET_CYCLES);
+    check(hung_iso_rises != 0, "lbist: no slice after the release");
+    rts_win <= 1'b0;
+    rts_wait_idle("lbist slice after release");
+    rts_enable(1'b0);
+  end
+  rd(SEQ_OWNER, data);
+  check_eq("lbist: OWNER at the end", data, 0);
+  check_flt("lbist end");
+endtask
+
+// IMAGE READER HELD BUSY AFTER ITS WATCHDOG ABORT
+task automatic test_hung_crc();
+  img_case_t cases[$];
+  img_case_t image;
+  logic [31:0] data;
+  bit done;
+  power_on_reset();
+  img_read_cases(cases);
+  img_pick(cases, "good01", image);
+  img_load(image);
+  engines_setup();
+  wr(FLT_MIN_ACT, 32'd16);
+
+  // IMG alone, its watchdog expires and the engine never answers the abort
+  hung_events.delete();
+  tlm.wdog[MB_STG_IMG] = HUNG_IMG_LIMIT;
+  tlm.eng_stuck[MB_ENG_CRC] = 1'b1;
+  hung_arm[MB_ENG_CRC] = 1'b1;
+  tlm.stg_en = 5'b10000;
+  seq_configure();
+  post_start_key();
+  tlm.post();
+  tlm.print_bank("crc watchdog");
+  wait_post_done(tlm.post_max + 200, done);
+  check(done, "crc watchdog: POST did not finish");
+  check(hung_hold[MB_ENG_CRC], "crc watchdog: the engine was never aborted");
+  hung_wait_event("crc", MB_ENG_CRC);
+  check(post_done_cycle >= hung_abort_at[MB_ENG_CRC] + mb_tlm_pkg::ABORT_TIMEOUT - 2,
+        "crc watchdog: IMG recorded before the abort limit");
+  check_bank("crc watchdog");
+  check_flt("crc watchdog");
+  hung_owner_check("crc", MB_ENG_CRC);
+  wr(REG_STATUS, 32'h3);
+
+  // software key refused, keyed POST fails IMG at its decision, the bus stays idle
+  clocks(20);
+  hung_quiet_clear();
+  wr(IMG_LEN_REG, image.len);
+  wr(IMG_BASE_REG, image.base);
+  run_key(MB_TGT_IMG);
+  tlm.flt_event(MB_SRC_BUSY, MB_CODE_BUSY, 8'(MB_TGT_IMG));
+  clocks(HUNG_QUIET_CYCLES);
+  rd_check(REG_STATUS, 32'h1 << ST_BUSY_REFUSED, (32'h1 << ST_BUSY_REFUSED) | ST_SW_EVENTS,
+           "crc: BUSY_REFUSED and no software run");
+  wr(REG_STATUS, 32'h1 << ST_BUSY_REFUSED);
+  tlm.wdog[MB_STG_IMG] = 1_048_576;
+  hung_keyed_post("crc hung POST", 5'b10000);
+  clocks(HUNG_QUIET_CYCLES);
+  check_eq("crc: starts while held busy", hung_starts[MB_ENG_CRC], 0);
+  check_eq("crc: AHB transfer cycles while held busy", hung_ahb_cycles, 0);
+  check_flt("crc keys refused");
+
+  // release: the POST and a software run read the image again
+  hung_hold[MB_ENG_CRC] = 1'b0;
+  tlm.engine_recover(MB_ENG_CRC);
+  clocks(10);
+  tlm.set_engine(MB_STG_IMG, MB_ST_PASS, MB_UNIT_CRC, MB_CODE_NONE, 8'd0,
+                 mb_tlm_pkg::img_cycles(image.len / 4, 0));
+  hung_keyed_post("crc POST after release", 5'b10000);
+  check(post_pass === 1'b1, "crc: POST after the release did not pass");
+  img_case_run("crc after release", image, 0);
+  rd(SEQ_OWNER, data);
+  check_eq("crc: OWNER at the end", data, 0);
+endtask
