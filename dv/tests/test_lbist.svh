@@ -171,7 +171,6 @@ bit lbt_stuck_on    [MB_NDOM];
 bit lbt_ack_never   [MB_NDOM];
 bit lbt_ack_force   [MB_NDOM];
 bit lbt_reset_excuse[MB_NDOM];
-int unsigned lbt_ack_late[MB_NDOM];
 
 for (genvar d = 0; d < MB_NDOM; d++) begin : g_lbt_dom
 `ifndef MB_TB_PLAIN_CHAINS
@@ -182,7 +181,6 @@ for (genvar d = 0; d < MB_NDOM; d++) begin : g_lbt_dom
   end
 `endif
   always @(lbt_ack_never[d]) g_dom[d].iso.set_never_ack(lbt_ack_never[d]);
-  always @(lbt_ack_late[d]) g_dom[d].iso.set_late(lbt_ack_late[d]);
 
   always @(lbt_ack_force[d]) begin
     if (lbt_ack_force[d]) force iso_ack[d] = 1'b1;
@@ -1237,7 +1235,7 @@ task automatic test_lbist_late_ack();
   lbt_check_events("after_forced_ack");
 
   // late acknowledges from the responder, with the stop swept across the handshake
-  lbt_ack_late[dom] = LBT_LATE_ACK;
+  iso_ack_late[dom] = LBT_LATE_ACK;
   for (int offset = 0; offset < LBT_LATE_OFFSETS; offset++) begin
     string what;
     what = $sformatf("late_ack_offset_%0d", offset);
@@ -1257,7 +1255,7 @@ task automatic test_lbist_late_ack();
     wr(REG_STATUS, 32'h0000_000C);
     wr(LBT_STATUS, 32'h0000_00F6);
   end
-  lbt_ack_late[dom] = 0;
+  iso_ack_late[dom] = 0;
   check_flt("late acknowledges");
 
   // a normal run afterwards passes

@@ -396,10 +396,10 @@ bit          rts_unclamped_seen [MB_NDOM];
 int unsigned rts_withdrawals;
 int unsigned rts_late_acks;  // acknowledges that rose after their request was withdrawn
 int unsigned rts_unclamped_resets;
-int unsigned rts_ack_late       [MB_NDOM];
+int unsigned iso_ack_late       [MB_NDOM];  // late-acknowledge delay of each responder, 0 off
 
 for (genvar d = 0; d < MB_NDOM; d++) begin : g_rts_dom
-  always @(rts_ack_late[d]) g_dom[d].iso.set_late(rts_ack_late[d]);
+  always @(iso_ack_late[d]) g_dom[d].iso.set_late(iso_ack_late[d]);
 end
 
 always @(posedge clk) begin
@@ -581,14 +581,14 @@ task automatic test_rts_preempt_iso();
 
   // the responder acknowledges late, also after the request was withdrawn
   for (int delay = RTS_LATE_ACK_MIN; delay <= RTS_LATE_ACK_MAX; delay += 4) begin
-    rts_ack_late[dom] = delay;
+    iso_ack_late[dom] = delay;
     for (int offset = 0; offset < RTS_ISO_OFFSETS; offset++) begin
       rts_preempt_trial($sformatf("late acknowledge %0d, offset %0d", delay, offset), offset);
       rts_wait_ack_low($sformatf("late acknowledge %0d, offset %0d", delay, offset), dom);
       trials++;
     end
   end
-  rts_ack_late[dom] = 0;
+  iso_ack_late[dom] = 0;
   check(rts_late_acks != 0, "no acknowledge came after a withdrawn request");
   rts_logic_check(dom, trials);
   rd_check(SCHED_PREEMPTS, 32'(trials), '1, "PREEMPTS");
