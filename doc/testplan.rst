@@ -58,8 +58,9 @@ Testbench
        Stuck-at, transition and coupling faults (inverting or setting,
        between any two cells), peek, poke and fill
    * - ``mb_iso_bfm``
-     - Isolation acknowledge after a programmed delay, or never. Checks
-       that isolation ends only after a domain reset
+     - Isolation acknowledge after a programmed delay, or never, or late:
+       a set delay after every request, withdrawn or not. Checks that
+       isolation ends only after a domain reset once the domain was clamped
    * - ``mb_cut_domain``
      - Reference circuit per domain (``+define+MB_TB_PLAIN_CHAINS``
        replaces it with plain shift chains)
@@ -86,6 +87,14 @@ is set to 1 MiB, and eight rails take longer than the SUP limit used), so
 it fails on the watchdog as well and answers the abort within the
 time-out. Every record stays the same, and only the predicted window
 widens.
+
+Bound checkers hold the invariants that every test must keep. At the
+ports of ``mb_top`` the isolation-order checker asserts that the clamps,
+``test_mode_o``, ``scan_en_o`` and ``cg_en_o`` of a domain rise only after
+its acknowledge was seen at two edges, that a new request waits for a low
+acknowledge, that a domain reset lasts 1 to 32 cycles and reaches only a
+clamped domain, and that the clamps fall only after a whole reset pulse
+inside them.
 
 The engine tests add a model of each engine they run (supply digest,
 clock monitor, memory test, logic test and image reader) to ``mb_tlm``,
@@ -429,9 +438,10 @@ scheduler tests is because the small build has no scheduler.
        isolation rules are checked at the ports throughout.
      - Run-time scheduler, Preemption; Logic self-test, Isolation
    * - ``rts_preempt_iso``
-     - Preemption inside the isolation handshake of a logic slice. A
-       request withdrawn before its acknowledge is seen owes no domain
-       reset.
+     - Preemption inside the isolation handshake of a logic slice, also
+       with the responder acknowledging 4 to 16 cycles late after the
+       request was withdrawn. A domain that was never clamped gets no
+       domain reset.
      - Run-time scheduler, Preemption; R2-2
    * - ``rts_period``
      - Period misses with equal ages and five misses of each item, ages
@@ -494,10 +504,13 @@ scheduler tests is because the small build has no scheduler.
        builds.
      - Logic self-test, Registers, window 6 and window 7
    * - ``lbist_late_ack``
-     - An exit before the acknowledge only withdraws the request, a late
-       acknowledge still gets the domain reset, and a normal run
-       afterwards passes. Both builds.
-     - R2-2
+     - An exit before the acknowledge only withdraws the request. An
+       acknowledge that comes after the withdrawal gets no domain reset,
+       and the next run raises its request only once the acknowledge is
+       low. A stop key is then swept over 24 offsets while the responder
+       acknowledges every request 12 cycles late, withdrawn or not, and a
+       normal run afterwards passes. Both builds.
+     - R2-2; Logic self-test, Isolation
    * - ``lbist_iso_timeout``
      - A domain that never acknowledges isolation fails the run with the
        isolation timeout code and its fault event. Both builds.
@@ -572,6 +585,30 @@ scheduler tests is because the small build has no scheduler.
        strap POST that follows the recovery is stopped in SUP and the
        whole bank is compared. Both builds.
      - DR3; R2-6
+   * - ``hung_lbist``
+     - A software logic run is stopped and the engine is then held busy
+       at the top (busy forced high, done hidden). The hung-engine fault
+       follows the abort limit with the engine as item and ``err_n_o``
+       low, the owner is released, the software key, the self-check key
+       and a slice are refused, a keyed POST records LOGIC as failed with
+       the hung-engine code, and no start or isolation request reaches the
+       engine. After the release a software run and a slice work again.
+       Both builds (the slice in the large build).
+     - Sequencer, Stops and Run arbiter; Records and codes
+   * - ``hung_crc``
+     - The POST image watchdog aborts the reader, which is then held busy.
+       IMG records the watchdog failure once, after the hung-engine fault.
+       A software IMG key is refused, a keyed POST records IMG as failed
+       with the hung-engine code, and the AHB port stays idle. After the
+       release a POST and a software run read the image. Both builds.
+     - Sequencer, Stops and Run arbiter; Records and codes
+   * - ``frozen_fatal``
+     - A fatal event (logic and memory sources) forced at the
+       fault-collector inputs for one cycle, on each cycle from three
+       before the fall of ``rst_n`` to four after the internal warm reset
+       asserts. An event before the internal reset reaches the retained
+       fatal status and ``err_n_o`` stays low across the reset. Both builds.
+     - Clocks and resets; Fault collector, Warm reset
 
 Cover points
 ------------
