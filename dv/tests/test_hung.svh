@@ -214,6 +214,7 @@ task automatic test_hung_crc();
   img_read_cases(cases);
   img_pick(cases, "good01", image);
   img_load(image);
+  ahb.set_waits(0, 0);
   engines_setup();
   wr(FLT_MIN_ACT, 32'd16);
 
