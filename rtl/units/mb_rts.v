@@ -63,6 +63,8 @@ module mb_rts #(
   localparam integer AGE_W = 16;
   localparam integer PRE_W = 24;
   localparam integer CNT_W = 32;
+  localparam integer HALF_W = CNT_W / 2;
+  localparam [HALF_W-1:0] HALF_LAST = {{(HALF_W - 1) {1'b1}}, 1'b0};  // low half one step from wrapping
   localparam integer MEM_IDX_W = 4;
   localparam integer WORDS_W = 13;
   localparam integer STATE_W = 2 * MEM_AW;  // {words passed, resume address}
@@ -271,13 +273,16 @@ module mb_rts #(
   wire res_take = (res_unit == MB_UNIT_MBIST) && (res_code != MB_CODE_MEM_CFG) &&
       (res_advance <= rts_slice_words_q);
   wire res_credit = res_take && !res_fail;
-  wire [MEM_AW-1:0] res_words = res_credit ? res_advance : {MEM_AW{1'b0}};
-  wire [MEM_AW:0] res_sum = {1'b0, rts_prog_q} + {1'b0, res_words};
-  wire res_mem_full = res_sum[MEM_AW];
+
+  // The sum is formed with the whole advance and selected afterwards, so the
+  // address compare and the carry chain run side by side.
+  wire [MEM_AW:0] res_sum = {1'b0, rts_prog_q} + {1'b0, res_advance};
+  wire [MEM_AW-1:0] res_done = res_credit ? res_sum[MEM_AW-1:0] : rts_prog_q;
+  wire res_mem_full = res_credit && res_sum[MEM_AW];
   wire [MEM_AW-1:0] res_addr = res_take ? rts_next_q : rts_addr_q;
 
   assign state_we = in_result && rts_eng_q;
-  assign state_wdata = {res_sum[MEM_AW-1:0], res_addr};
+  assign state_wdata = {res_done, res_addr};
 
   wire item_full = in_result && (rts_eng_q ? res_mem_full : res_dom_full);
   wire [ITEMS-1:0] restart_d = item_full ? (32'd1 << rts_item_q) : {ITEMS{1'b0}};
@@ -412,20 +417,25 @@ module mb_rts #(
 
   // BUSY AND COUNTS
   // Counts step one cycle after their event to keep the 32-bit carry off the
-  // handshake inputs.
+  // handshake inputs. Each count also keeps a flop set while its low half is
+  // all ones, so the upper half steps without waiting for the lower carry.
   reg rts_slice_evt_q;
   reg rts_preempt_evt_q;
+  reg rts_slices_wrap_q;
+  reg rts_preempts_wrap_q;
 
   always @(posedge clk or negedge rst_clk_n) begin
     if (!rst_clk_n) begin
-      rts_busy_q        <= 1'b0;
-      rts_slice_evt_q   <= 1'b0;
-      rts_preempt_evt_q <= 1'b0;
-      rts_slices_q      <= {CNT_W{1'b0}};
-      rts_preempts_q    <= {CNT_W{1'b0}};
-      rts_last_res_q    <= {MB_RES_W{1'b0}};
-      rts_last_item_q   <= {ITEM_W{1'b0}};
-      rts_last_valid_q  <= 1'b0;
+      rts_busy_q          <= 1'b0;
+      rts_slice_evt_q     <= 1'b0;
+      rts_preempt_evt_q   <= 1'b0;
+      rts_slices_q        <= {CNT_W{1'b0}};
+      rts_slices_wrap_q   <= 1'b0;
+      rts_preempts_q      <= {CNT_W{1'b0}};
+      rts_preempts_wrap_q <= 1'b0;
+      rts_last_res_q      <= {MB_RES_W{1'b0}};
+      rts_last_item_q     <= {ITEM_W{1'b0}};
+      rts_last_valid_q    <= 1'b0;
     end else begin
       if (rts_gnt_i) begin
         rts_busy_q <= 1'b1;
@@ -435,10 +445,18 @@ module mb_rts #(
       rts_slice_evt_q   <= rts_gnt_i;
       rts_preempt_evt_q <= rts_done_i && (rts_result_i[MB_RES_ST+:3] == MB_ST_ABORTED);
       if (rts_slice_evt_q) begin
-        rts_slices_q <= rts_slices_q + 1'b1;
+        rts_slices_q[HALF_W-1:0] <= rts_slices_q[HALF_W-1:0] + 1'b1;
+        rts_slices_wrap_q <= rts_slices_q[HALF_W-1:0] == HALF_LAST;
+        if (rts_slices_wrap_q) begin
+          rts_slices_q[CNT_W-1:HALF_W] <= rts_slices_q[CNT_W-1:HALF_W] + 1'b1;
+        end
       end
       if (rts_preempt_evt_q) begin
-        rts_preempts_q <= rts_preempts_q + 1'b1;
+        rts_preempts_q[HALF_W-1:0] <= rts_preempts_q[HALF_W-1:0] + 1'b1;
+        rts_preempts_wrap_q <= rts_preempts_q[HALF_W-1:0] == HALF_LAST;
+        if (rts_preempts_wrap_q) begin
+          rts_preempts_q[CNT_W-1:HALF_W] <= rts_preempts_q[CNT_W-1:HALF_W] + 1'b1;
+        end
       end
       if (rts_done_i) begin
         rts_last_res_q   <= rts_result_i;
