@@ -478,9 +478,11 @@ class mb_tlm_rts;
     return i >= RTS_FIRST_MEM_ITEM;
   endfunction
 
-  // next_item(svc_mask): the item of the next slice, -1 if none is eligible
+  // next_item(svc_mask): the item of the next slice, -1 if none is eligible.
+  // The rotation moves on after every slice, a preempted one included, so a
+  // domain whose interval never fits a window cannot hold it.
   function int next_item(logic [3:0] svc_mask);
-    if ((!had_slice || preempted) && eligible(current, svc_mask)) return current;
+    if (!had_slice && eligible(current, svc_mask)) return current;
     for (int i = current + 1; i < 32; i++) if (eligible(i, svc_mask)) return i;
     for (int i = 0; i < 32; i++) if (eligible(i, svc_mask)) return i;
     return -1;
