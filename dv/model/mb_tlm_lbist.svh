@@ -237,6 +237,59 @@ class mb_tlm_lbist;
     return MB_CODE_NONE;
   endfunction
 
+  // ZERO SEEDS
+  // A zero seed locks the PRPG at zero, so a run refuses to start when any
+  // segment that it will load from SEED holds one for any of its domains.
+  // A segment resumed from the shadow is not loaded. Returns the lowest such
+  // domain, or -1.
+  function int zero_seed_domain(logic [1:0] owner, logic [5:0] mode, int slice_dom,
+                                int slice_seg);
+    int doms[$];
+    logic [3:0] mask;
+    int first_seg;
+    int first_int;
+    int left;
+    int lowest;
+    if (owner == MB_OWN_SLICE) begin
+      doms.push_back(slice_dom);
+      mask = 4'(1 << slice_seg);
+    end else if (owner == MB_OWN_POST) begin
+      for (int d = 0; d < ndom; d++) doms.push_back(d);
+      mask = mask_post;
+    end else begin
+      for (int d = 0; d < ndom; d++) if (domains[d]) doms.push_back(d);
+      mask = mask_sw;
+    end
+    first_seg = 0;
+    while (first_seg < 4 && !mask[first_seg]) first_seg++;
+    first_int = 0;
+    if (owner == MB_OWN_SW && mode[1:0] == 2'd1) begin
+      first_seg = lane_seg[doms[0]];
+      first_int = lane_int[doms[0]];
+    end else if (owner == MB_OWN_SW && mode[1:0] == 2'd2) begin
+      first_seg = preload;
+      mask = mask | 4'(1 << preload);
+    end else if (owner == MB_OWN_SLICE) begin
+      first_seg = slice_seg;
+      if (lane_owner[slice_dom] == MB_OWN_SLICE && lane_seg[slice_dom] == slice_seg)
+        first_int = lane_int[slice_dom];
+    end
+
+    left = (owner == MB_OWN_SW && intervals != 0) ? intervals : -1;
+    lowest = -1;
+    for (int s = first_seg; s < 4 && left != 0; s++) begin
+      int begin_int;
+      if (!mask[s]) continue;
+      begin_int = (s == first_seg) ? first_int : 0;
+      if (begin_int == 0) begin
+        foreach (doms[i])
+          if (seed[4*s+doms[i]] == 0 && (lowest < 0 || doms[i] < lowest)) lowest = doms[i];
+      end
+      if (left > 0) left = (seg_count[s] - begin_int >= left) ? 0 : left - (seg_count[s] - begin_int);
+    end
+    return lowest;
+  endfunction
+
   // RUN PREDICTION
   // run(owner, mode, ...): result, fault source, signatures, lane points and
   // port activity of one run that is not aborted.
@@ -276,6 +329,15 @@ class mb_tlm_lbist;
       result = {MB_ST_FAIL, MB_UNIT_LBIST, code, 8'h00};
       source = MB_SRC_LOGIC_CFG;
       return;
+    end
+    begin
+      int zero_dom;
+      zero_dom = zero_seed_domain(owner, mode, slice_dom, slice_seg);
+      if (zero_dom >= 0) begin
+        result = {MB_ST_FAIL, MB_UNIT_LBIST, MB_CODE_LB_CFG_SEED, 8'(zero_dom)};
+        source = MB_SRC_LOGIC_CFG;
+        return;
+      end
     end
 
     // domains, segments and start point
