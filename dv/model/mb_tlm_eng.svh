@@ -81,6 +81,7 @@ class mb_tlm_sup;
   // STATUS
   bit [7:0] passed;
   bit [7:0] out;
+  bit [7:0] held;  // monitored conversion timed out, no good measurement since
   bit [7:0] mon;
   bit armed;
   int stat_sum[8];
@@ -131,10 +132,11 @@ class mb_tlm_sup;
   function void power_on_reset();
     config_defaults();
     clear_status();
-    out = '0;
+    out  = '0;
+    held = '0;
   endfunction
 
-  // OUT survives a warm reset, everything else returns to reset
+  // OUT and the held timeouts survive a warm reset, everything else returns to reset
   function void warm_reset();
     config_defaults();
     clear_status();
@@ -206,7 +208,8 @@ class mb_tlm_sup;
         return k + 1;
       end
       measure(rail, sum[rail]);
-      out[rail] = sup_outside(stat_dev[rail], window[rail]);
+      out[rail]  = sup_outside(stat_dev[rail], window[rail]);
+      held[rail] = 1'b0;
       if (out[rail]) begin
         result_status = MB_ST_FAIL;
         result_code   = sup_window_code(stat_dev[rail]);
@@ -229,7 +232,21 @@ class mb_tlm_sup;
     was_out = out[rail];
     measure(rail, sum);
     out[rail] = sup_monitor_out(was_out, stat_dev[rail], window[rail], hyst[rail]);
+    if (held[rail] && !sup_monitor_out(1'b1, stat_dev[rail], window[rail], hyst[rail]))
+      held[rail] = 1'b0;
     return out[rail] && !was_out;
+  endfunction
+
+  // monitor_timeout(rail): a monitored conversion of the rail was not
+  // answered. The rail then counts as faulty until a later measurement of it
+  // comes back inside its window less the hysteresis, as an out rail does.
+  function void monitor_timeout(int rail);
+    held[rail] = 1'b1;
+  endfunction
+
+  // cause(): level of the MB_SRC_SUP cause outside event cycles
+  function bit cause();
+    return (out | held) != 0;
   endfunction
 
   // result_record(): the engine result in the bank's record layout
