@@ -24,6 +24,7 @@ module mb_adc_bfm #(
   // SETTINGS
   int unsigned latency = 96;  // start cycle to done cycle
   bit stall;  // never answer, for the conversion timeout
+  bit dead[NRAIL];  // channel never converts; a start on it is dropped
   int rail_code[NRAIL];
   int noise[NRAIL];  // uniform in [-noise, +noise] LSB
   int unsigned outlier_count[NRAIL];  // outliers in each group of 16 samples
@@ -35,6 +36,7 @@ module mb_adc_bfm #(
   int log_data[NRAIL][MAX_LOG];
   int unsigned log_count[NRAIL];
   int unsigned conversions;
+  int unsigned dead_starts;
   int unsigned overlap_errors;
   int unsigned group_position[NRAIL];
 
@@ -137,7 +139,14 @@ module mb_adc_bfm #(
           $error("adc: start on channel %0d while a conversion is in flight", chan);
         end
         if ($isunknown(chan) || int'(chan) >= NRAIL) $error("adc: start with channel %0d", chan);
-        busy_q  <= 1'b1;
+        // A dead channel leaves the converter free, so the start that follows
+        // the digest's timeout is no overlap.
+        if (!$isunknown(chan) && int'(chan) < NRAIL && dead[int'(chan)]) begin
+          busy_q <= 1'b0;
+          dead_starts++;
+        end else begin
+          busy_q <= 1'b1;
+        end
         chan_q  <= chan;
         count_q <= (latency > 1) ? latency - 1 : 0;
       end else if (busy_q && !stall) begin
