@@ -430,7 +430,8 @@ scheduler tests is because the small build has no scheduler.
      - Rotation over domains 1 and 2 and memories 3 and 12, with windows
        closing inside memory slices and traffic between windows. The
        domain slices fail on an empty service segment, so failing items
-       rotate as well.
+       rotate as well. This is a known failure, since the design resumes a
+       preempted memory in the next window instead of moving on.
      - Run-time scheduler, Rotation
    * - ``rts_preempt``
      - Preemption at every offset of a memory slice and over 600 cycles of
@@ -466,6 +467,18 @@ scheduler tests is because the small build has no scheduler.
        restored, a read of it waits at the functional port, and the
        scheduler comes back disabled and cleared.
      - Run-time scheduler, Interactions; DR1
+   * - ``rts_short_windows``
+     - Domain 2 has a service interval of 60,000 patterns, which no window
+       of 6,500 cycles holds, and shares 32 windows with memories 1, 6 and
+       11. The rotation moves on after every preempted slice, so each
+       memory is covered within a period of 200 ticks of 1,000 cycles while
+       the domain misses its period. Slices, resume addresses, ``COVERED``,
+       ``LATE``, ``AGE`` and the period-miss fault are checked against the
+       model, and the memories against the scoreboard after every window.
+       This is a known failure, since the design keeps the rotation on the
+       preempted domain and the memories miss their period.
+     - Run-time scheduler, Rotation and Period-miss fault; requirement on
+       transparent slices
    * - ``lbist_sw``
      - Keyed software run of one domain and of a pair, with signatures and
        port activity against the model. Both builds.
@@ -692,6 +705,9 @@ records. Each mutant names the test or unit run that must kill it.
 Open items
 ----------
 
+- ``rts_rotation`` and ``rts_short_windows`` fail. The scheduler keeps
+  the rotation on a preempted item, so a domain whose interval never fits
+  a window takes every window and no memory is tested again.
 - ``lbist_timeline`` fails in both builds. Its gap checks disagree with
   the design, while signatures, counts and the exit path are right.
 - Line and branch coverage has been measured only over the control-path

@@ -11,6 +11,7 @@
 `include "tb_tests_lbist.svh"
 `include "tb_tests_post.svh"
 `include "tb_tests_safety.svh"
+`include "test_service.svh"
 
 // TEST SELECTION
 task automatic run_test(input string name);
@@ -39,6 +40,7 @@ task automatic run_test(input string name);
       if (!found) run_test_lbist(name, found);
       if (!found) run_test_post(name, found);
       if (!found) run_test_safety(name, found);
+      if (!found) run_test_service(name, found);
       if (!found) begin
         $display("ERROR: unknown test %s", name);
         $display("TEST FAILED");
