@@ -269,6 +269,25 @@ scheduler tests is because the small build has no scheduler.
        after a warm reset in the middle of a monitored conversion. The
        strap POST records SUP. Both builds.
      - Supply digest, Measurement and SUP run
+   * - ``sup_cause_timeout``
+     - Rail 1's ADC channel dies in service, so every monitored pass of the
+       rail times out. Over three passes a W1C of the supply status right
+       after the timeout, during rail 2 and during rail 0 is ignored, and
+       ``err_n_o`` stays low. Once the channel converts again and the rail
+       measures good, the clear is taken and ``err_n_o`` rises within 4
+       cycles. Both builds. This is a known failure, since the design drops
+       the cause after the timeout event and takes the clear.
+     - Supply digest, Monitoring and Fault events; Fault collector, Events,
+       status and counts
+   * - ``sup_cause_window``
+     - Rail 1 moves to +35, +28 and +25 per mil against a window of 30 and
+       a hysteresis of 5. W1C attempts during its own and the other rails'
+       passes are ignored until it is back inside the window less the
+       hysteresis. With ``MIN_ACT`` at 65,535 the clear is taken well
+       before the minimum active time, and ``err_n_o`` rises only once it
+       has passed. Both builds.
+     - Supply digest, Monitoring and Fault events; Fault collector, Safety
+       error output
    * - ``img_cases``
      - Every image of the random case set, with and without wait states,
        checked for CRC, trailer, record and bus transfers against the
@@ -708,6 +727,10 @@ Open items
 - ``rts_rotation`` and ``rts_short_windows`` fail. The scheduler keeps
   the rotation on a preempted item, so a domain whose interval never fits
   a window takes every window and no memory is tested again.
+- ``sup_cause_timeout`` fails in both builds. A monitored conversion
+  timeout raises the supply cause in its event cycle only, so a W1C
+  between passes of a dead channel clears the fatal status and
+  ``err_n_o`` rises while the rail is still unmeasured.
 - ``lbist_timeline`` fails in both builds. Its gap checks disagree with
   the design, while signatures, counts and the exit path are right.
 - Line and branch coverage has been measured only over the control-path

@@ -167,6 +167,243 @@ task automatic test_rts_short_windows();
   check_flt("after the windows");
 endtask
 
+// SUPPLY CAUSE IN SERVICE
+// A monitored rail keeps the supply cause high until a later measurement
+// finds it good, so a W1C between its passes is ignored.
+int          svc_sup_index;  // next adc_convs entry to fold into the model
+int          svc_sup_next;  // rail expected next, or -1 for any
+int unsigned svc_sup_timeouts;
+
+task automatic svc_sup_begin(input int first);
+  svc_sup_index = first;
+  svc_sup_next = sup_mon_lowest();
+  svc_sup_timeouts = 0;
+endtask
+
+// svc_sup_fold(what): finished monitored measurements and timed-out
+// conversions into the model, with the events it expects. A conversion
+// counts as timed out once a later one has started.
+task automatic svc_sup_fold(input string what);
+  while (svc_sup_index < adc_convs.size()) begin
+    int chan;
+    int complete;
+    int samples[mb_tlm_pkg::SUP_GROUP];
+    chan = adc_convs[svc_sup_index].chan;
+
+    // timeout
+    if (!adc_convs[svc_sup_index].answered) begin
+      if (svc_sup_index + 1 >= adc_convs.size()) break;
+      if (svc_sup_next >= 0) begin
+        check(chan == svc_sup_next, $sformatf(
+              "%s: monitoring converted rail %0d, expected %0d", what, chan, svc_sup_next));
+      end
+      figure("sup_monitor_timeout_to_next_start_cycles",
+             adc_convs[svc_sup_index+1].start - adc_convs[svc_sup_index].start);
+      check(adc_convs[svc_sup_index+1].start >= adc_convs[svc_sup_index].start + sup_model.timeout &&
+                adc_convs[svc_sup_index+1].start <= adc_convs[svc_sup_index].start +
+                sup_model.timeout + 40, $sformatf(
+            "%s: conversion after a timeout of rail %0d started %0d cycles after it", what, chan,
+            adc_convs[svc_sup_index+1].start - adc_convs[svc_sup_index].start));
+      sup_model.monitor_timeout(chan);
+      tlm.flt_event(MB_SRC_SUP, MB_CODE_SUP_ADC_TO, 8'(chan));
+      svc_sup_timeouts++;
+      svc_sup_next = sup_mon_following(chan);
+      svc_sup_index++;
+      continue;
+    end
+
+    // measurement of sixteen samples
+    complete = 0;
+    for (int j = 0; j < mb_tlm_pkg::SUP_GROUP && svc_sup_index + j < adc_convs.size(); j++) begin
+      if (!adc_convs[svc_sup_index+j].answered || adc_convs[svc_sup_index+j].chan != chan) break;
+      samples[j] = adc_convs[svc_sup_index+j].data;
+      complete++;
+    end
+    if (complete < mb_tlm_pkg::SUP_GROUP) begin
+      int after;
+      after = svc_sup_index + complete;
+      if (after >= adc_convs.size() || (!adc_convs[after].answered && after + 1 >= adc_convs.size()))
+        break;
+      if (!adc_convs[after].answered && adc_convs[after].chan == chan) begin
+        // timed out in mid-measurement: the partial samples are dropped
+        svc_sup_next  = chan;
+        svc_sup_index = after;
+        continue;
+      end
+      check(0, $sformatf("%s: monitored rail %0d left after %0d samples", what, chan, complete));
+      svc_sup_index = after;
+      svc_sup_next  = -1;
+      continue;
+    end
+    if (adc_convs[svc_sup_index+mb_tlm_pkg::SUP_GROUP-1].done + 40 > cycle) break;
+    if (svc_sup_next >= 0) begin
+      check(chan == svc_sup_next, $sformatf(
+            "%s: monitoring measured rail %0d, expected %0d", what, chan, svc_sup_next));
+    end
+    svc_sup_next = sup_mon_following(chan);
+    if (sup_model.monitor(chan, mb_tlm_pkg::sup_sum(samples))) begin
+      mb_tlm_pkg::eng_supply_event(tlm, mb_tlm_pkg::sup_window_code(sup_model.stat_dev[chan]),
+                                   chan);
+    end
+    svc_sup_index += mb_tlm_pkg::SUP_GROUP;
+  end
+endtask
+
+// svc_sup_wait_sample(rail, sample): returns once the given sample (from 0)
+// of a monitored measurement of the rail has started
+task automatic svc_sup_wait_sample(input int rail, input int sample);
+  forever begin
+    int size;
+    int run;
+    @(posedge clk);
+    size = adc_convs.size();
+    if (size == 0 || cycle - adc_convs[size-1].start > 1 || adc_convs[size-1].chan != rail) continue;
+    run = 0;
+    while (run < size && adc_convs[size-1-run].chan == rail) run++;
+    if (run == sample + 1) break;
+  end
+endtask
+
+// svc_sup_w1c(what): a W1C of the supply status, checked against the cause
+task automatic svc_sup_w1c(input string what);
+  logic [15:0] cause;
+  svc_sup_fold(what);
+  cause = 16'(sup_model.cause()) << MB_SRC_SUP;
+  wr(FLT_STATUS, 32'h1 << MB_SRC_SUP);
+  tlm.flt_clear(16'h1 << MB_SRC_SUP, cause);
+  clocks(4);
+  rd_check(FLT_CAUSE, {16'd0, cause}, 32'h1 << MB_SRC_SUP, {what, ": CAUSE"});
+  check_flt(what);
+endtask
+
+// Rail 1 stops converting, so each of its monitored passes times out.
+task automatic test_sup_cause_timeout();
+  int rails[$];
+  int rail;
+  longint unsigned clear_cycle;
+
+  sup_begin("flat");
+  wr(FLT_MIN_ACT, 32'd16);
+  sup_model.timeout = 200;
+  rails = '{0, 1, 2};
+  sup_set_order(rails);
+  sup_post("cause_timeout_post", 5'b00001);
+  check_eq("cause_timeout_post: result", sup_model.result_status, MB_ST_PASS);
+  svc_sup_begin(sup_run_first + mb_tlm_pkg::SUP_GROUP * rails.size());
+  rail = 1;
+
+  // the channel dies while rail 0 is measured
+  svc_sup_wait_sample(0, 3);
+  adc.dead[rail] = 1'b1;
+  for (int pass = 0; pass < 3; pass++) begin
+    string what;
+    what = $sformatf("dead rail, pass %0d", pass);
+    svc_sup_wait_sample(2, 0);
+    clocks(2);
+    svc_sup_fold(what);
+    check_eq({what, ": timeouts seen"}, svc_sup_timeouts, pass + 1);
+    check(err_n === 1'b0, {what, ": err_n_o high after the timeout"});
+
+    // clears right after the timeout, within rail 2 and within rail 0
+    svc_sup_w1c({what, ", W1C after the timeout"});
+    svc_sup_wait_sample(2, 8);
+    svc_sup_w1c({what, ", W1C during rail 2"});
+    svc_sup_wait_sample(0, 5);
+    svc_sup_w1c({what, ", W1C during rail 0"});
+  end
+
+  // the channel converts again, and the next good measurement ends the cause
+  adc.dead[rail] = 1'b0;
+  svc_sup_wait_sample(2, 0);
+  clocks(40);
+  svc_sup_fold("rail back");
+  check(!sup_model.cause(), "model: the supply cause stays after a good measurement");
+  rd_check(SUP_RAIL_STAT_REG + 16'(4 * rail), sup_model.stat_word(rail), '1, "RAIL_STAT1 back");
+  check(err_n === 1'b0, "err_n_o rose before the clear");
+  wr(FLT_STATUS, 32'h1 << MB_SRC_SUP);
+  clear_cycle = cycle;
+  tlm.flt_clear(16'h1 << MB_SRC_SUP);
+  clocks(6);
+  check_flt("W1C with the rail back");
+  check(err_rise_cycle > clear_cycle && err_rise_cycle - clear_cycle <= 4, $sformatf(
+        "err_n_o rose %0d cycles after the clear", longint'(err_rise_cycle) - longint'(clear_cycle)));
+  rd_check(SUP_STATUS_REG, sup_model.status_word(1'b0, 1'b1), '1, "SUP_STATUS with the rail back");
+  figure("sup_cause_timeout_dead_starts", adc.dead_starts);
+endtask
+
+// Rail 1 leaves its window, comes inside it but not inside the hysteresis,
+// then returns. The error must stay for its minimum active time after the clear.
+localparam int SVC_LONG_MIN_ACT = 65_535;
+
+task automatic test_sup_cause_window();
+  int rails[$];
+  int codes[3];
+  int rail;
+  int nom;
+  longint unsigned fall;
+  longint unsigned clear_cycle;
+  int unsigned waited;
+
+  sup_begin("flat");
+  wr(FLT_MIN_ACT, SVC_LONG_MIN_ACT);
+  rails = '{0, 1, 2};
+  sup_set_order(rails);
+  sup_post("cause_window_post", 5'b00001);
+  check_eq("cause_window_post: result", sup_model.result_status, MB_ST_PASS);
+  svc_sup_begin(sup_run_first + mb_tlm_pkg::SUP_GROUP * rails.size());
+  rail = 1;
+  nom = 'h800;
+
+  // +35, +28 and +25 per mil against a window of 30 and a hysteresis of 5
+  codes = '{nom + 72, nom + 57, nom + 52};
+  foreach (codes[step]) begin
+    string what;
+    what = $sformatf("rail 1 at code %0d", codes[step]);
+    svc_sup_wait_sample(0, 3);
+    adc.set_rail(rail, codes[step], 0);
+    svc_sup_wait_sample(2, 0);
+    clocks(40);
+    svc_sup_fold(what);
+    rd_check(SUP_RAIL_STAT_REG + 16'(4 * rail), sup_model.stat_word(rail), '1, {what, ": RAIL_STAT"});
+    rd_check(SUP_STATUS_REG, sup_model.status_word(1'b0, 1'b1), '1, {what, ": SUP_STATUS"});
+    if (step == 0) begin
+      fall = err_fall_cycle;
+      check(err_n === 1'b0, {what, ": err_n_o high with the rail out"});
+    end
+    if (step == 2) break;
+
+    // clears during rail 2, rail 0 and the rail's own next measurement
+    svc_sup_w1c({what, ", W1C during rail 2"});
+    svc_sup_wait_sample(0, 5);
+    svc_sup_w1c({what, ", W1C during rail 0"});
+    svc_sup_wait_sample(rail, 5);
+    svc_sup_w1c({what, ", W1C during rail 1"});
+  end
+  check(!sup_model.cause(), "model: the supply cause stays inside the hysteresis");
+
+  // the clear is taken, and err_n_o waits for its minimum active time
+  wr(FLT_STATUS, 32'h1 << MB_SRC_SUP);
+  clear_cycle = cycle;
+  tlm.flt_clear(16'h1 << MB_SRC_SUP);
+  clocks(6);
+  rd_check(FLT_STATUS, tlm.flt_status, 32'h0000_FFFF, "STATUS after the clear");
+  figure("sup_cause_window_fall_to_clear_cycles", clear_cycle - fall);
+  check(clear_cycle < fall + SVC_LONG_MIN_ACT - 100, "test timing: the clear comes too late");
+  check(err_n === 1'b0, "err_n_o rose before its minimum active time");
+  waited = 0;
+  while (err_n !== 1'b1 && waited < SVC_LONG_MIN_ACT + 100) begin
+    @(posedge clk);
+    waited++;
+  end
+  clocks(1);
+  figure("sup_cause_window_err_n_active_cycles", err_rise_cycle - fall);
+  check(err_n === 1'b1 && err_rise_cycle - fall >= SVC_LONG_MIN_ACT &&
+            err_rise_cycle - fall <= SVC_LONG_MIN_ACT + 1, $sformatf(
+        "err_n_o low for %0d cycles with MIN_ACT %0d", err_rise_cycle - fall, SVC_LONG_MIN_ACT));
+  svc_sup_fold("end");
+  check_flt("end");
+endtask
+
 // TEST SELECTION
 task automatic run_test_service(input string name, output bit found);
   found = 1'b1;
@@ -174,6 +411,8 @@ task automatic run_test_service(input string name, output bit found);
   if (lbt == null) lbt = new(BUILD);
   case (name)
     "rts_short_windows": test_rts_short_windows();
+    "sup_cause_timeout": test_sup_cause_timeout();
+    "sup_cause_window": test_sup_cause_window();
     default: found = 1'b0;
   endcase
   if (found && name.substr(0, 2) == "rts") begin
