@@ -583,6 +583,30 @@ scheduler tests is because the small build has no scheduler.
      - Chain lengths 1, 37 and 256 on plain 256-flop chains, alone and
        paired, and preempted slices on the shortest and longest chains.
      - Logic self-test, Pattern source and compactor
+   * - ``lbist_seed_sw``
+     - Software runs with a zero seed in their first or second segment,
+       or in the upper domain of a pair, end at start with
+       ``MB_CODE_LB_CFG_SEED`` and the domain as item, raise no isolation
+       request and leave the lanes as they were. Zero seeds outside the
+       mask or outside the run change nothing. A preload loads its own
+       segment, a continue inside a segment resumes from the shadow without
+       loading the seed, and the next continue at interval 0 is refused.
+       Both builds.
+     - Logic self-test, Runs and Results and fault events
+   * - ``lbist_seed_post``
+     - A zero seed in segment 1 of the last domain fails the LOGIC stage of
+       a keyed POST with the zero-seed code before any domain is isolated,
+       in the large build also before the first pair. Zero seeds in the
+       service segments alone let the stage pass. Both builds.
+     - Logic self-test, Runs; Sequencer, Normal operation
+   * - ``lbist_seed_slice``
+     - A slice whose service segment has a zero seed ends at start with the
+       zero-seed code and no isolation request, and the domain moves to its
+       next service segment with nothing marked. Zero seeds in other
+       segments and other domains change nothing, and a slice cut after its
+       first interval resumes from the shadow past a zero seed of its
+       segment.
+     - Logic self-test, Runs; Run-time scheduler, Windows and slices
    * - ``post_full_pass``
      - Strap POST with every engine passing while the boot software
        programs the later stages during SUP, then a keyed POST with
@@ -731,6 +755,10 @@ Open items
   timeout raises the supply cause in its event cycle only, so a W1C
   between passes of a dead channel clears the fatal status and
   ``err_n_o`` rises while the rail is still unmeasured.
+- ``lbist_seed_sw``, ``lbist_seed_post`` and ``lbist_seed_slice`` fail.
+  A run with a zero seed in a segment it loads is not refused. It isolates
+  its domains, shifts constant zero stimulus and fails fatally on its
+  signature.
 - ``lbist_timeline`` fails in both builds. Its gap checks disagree with
   the design, while signatures, counts and the exit path are right.
 - Line and branch coverage has been measured only over the control-path

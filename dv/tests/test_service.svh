@@ -404,6 +404,230 @@ task automatic test_sup_cause_window();
   check_flt("end");
 endtask
 
+// ZERO SEEDS
+// A run refuses to start when a segment it will load has a zero seed for
+// one of its domains; a zero seed it does not load changes nothing.
+task automatic svc_seed(input int entry, input logic [31:0] value);
+  lbt.seed[entry] = value;
+  wr(LBT_SEED + 16'(4 * entry), value);
+endtask
+
+// svc_no_scan(what): nothing was isolated or shifted since lbt_mon_clear
+task automatic svc_no_scan(input string what);
+  for (int d = 0; d < MB_NDOM; d++) begin
+    check(lbt_iso_rise[d] < 0, $sformatf("%s: iso_req_o of domain %0d raised", what, d));
+    check_eq($sformatf("%s: domain %0d shift cycles", what, d), lbt_shift[d], 0);
+  end
+endtask
+
+// svc_seed_refused(what, mode): a software run the model refuses for its seed
+task automatic svc_seed_refused(input string what, input logic [5:0] mode = '0);
+  int all[$];
+  lbt_sw_run(what, mode);
+  check_eq({what, ": model code"}, lbt.result[15:8], MB_CODE_LB_CFG_SEED);
+  svc_no_scan(what);
+  for (int d = 0; d < MB_NDOM; d++) all.push_back(d);
+  lbt_check_lanes({what, ", lanes untouched"}, all);
+endtask
+
+task automatic test_lbist_seed_sw();
+  int dom;
+  logic [31:0] kept[mb_tlm_pkg::LB_NENTRY];
+
+  lbt_setup(lbt_case_name("short"));
+  dom = (BUILD == 1) ? 0 : 2;
+  lbt.mask_sw = 4'h3;
+  lbt_program_run();
+  kept = lbt.seed;
+
+  // the second and the first segment of the run
+  lbt_set_domains(4'(1 << dom));
+  svc_seed(4 + dom, 32'h0);
+  svc_seed_refused("sw_zero_segment1");
+  svc_seed(4 + dom, kept[4+dom]);
+  svc_seed(dom, 32'h0);
+  svc_seed_refused("sw_zero_segment0");
+  svc_seed(dom, kept[dom]);
+  if (BUILD == 0) begin
+    lbt_set_domains(4'b1001);
+    svc_seed(3, 32'h0);
+    svc_seed_refused("sw_zero_upper_domain");
+    check_eq("sw_zero_upper_domain: model item", lbt.result[7:0], 3);
+    svc_seed(3, kept[3]);
+  end
+
+  // zero seeds outside the mask and outside the run
+  svc_seed(8 + dom, 32'h0);
+  svc_seed(12 + dom, 32'h0);
+  if (BUILD == 0) begin
+    svc_seed(1, 32'h0);
+    svc_seed(5, 32'h0);
+  end
+  lbt_set_domains(4'(1 << dom));
+  lbt_sw_run("sw_zero_not_loaded");
+  check_eq("sw_zero_not_loaded: model status", lbt.result[22:20], MB_ST_PASS);
+
+  // a preload loads its own segment
+  lbt.mask_sw = 4'h1;
+  lbt_program_run();
+  lbt_set_domains(4'(1 << dom), 0, 2);
+  svc_seed_refused("sw_preload_zero", LBT_PRELOAD);
+  for (int e = 0; e < mb_tlm_pkg::LB_NENTRY; e++) if (lbt.seed[e] != kept[e]) svc_seed(e, kept[e]);
+
+  // a continue inside segment 0 resumes from the shadow and loads no seed
+  lbt_set_domains(4'(1 << dom), 1);
+  lbt_sw_run("sw_first_interval");
+  svc_seed(dom, 32'h0);
+  lbt_set_domains(4'(1 << dom), 0);
+  lbt_sw_run("sw_continue_shadow", LBT_CONTINUE);
+  check_eq("sw_continue_shadow: model status", lbt.result[22:20], MB_ST_PASS);
+  lbt_check_lanes("sw_continue_shadow", '{dom});
+
+  // the point is back at interval 0, so the next continue loads the zero seed
+  svc_seed_refused("sw_continue_reload", LBT_CONTINUE);
+  svc_seed(dom, kept[dom]);
+  check(err_n === 1'b1, "err_n_o asserted by refused runs");
+endtask
+
+// svc_seed_post(what): keyed POST with the LOGIC stage alone
+task automatic svc_seed_post(input string what);
+  bit done;
+  lbt_mon_clear();
+  lbt.run(MB_OWN_POST);
+  tlm.set_engine(MB_STG_LOGIC, lbt.result[22:20], MB_UNIT_LBIST, lbt.result[15:8], lbt.result[7:0],
+                 1000);
+  post_start_key();
+  tlm.post();
+  if (lbt.source >= 0) tlm.flt_event(lbt.source, lbt.result[15:8], lbt.result[7:0]);
+  wait_post_done(2_000_000, done);
+  check(done, {what, ": POST did not finish"});
+  figure({what, "_post_cycles"}, post_done_cycle - post_start_cycle);
+  clocks(4);
+  check(post_pass === tlm.post_pass, {what, ": post_pass_o"});
+  check_bank(what);
+  check_flt(what);
+  lbt_check_result(what);
+  wr(LBT_STATUS, 32'h0000_00F6);
+  if (lbt.isolates) begin
+    lbt_check_signatures(what, lbt.run_doms);
+    for (int d = 0; d < MB_NDOM; d++) begin
+      check_eq($sformatf("%s: domain %0d shift cycles", what, d), lbt_shift[d], lbt.shift_cycles[d]);
+      lbt_check_exit(what, d);
+    end
+  end else begin
+    svc_no_scan(what);
+  end
+endtask
+
+task automatic test_lbist_seed_post();
+  int last;
+  logic [31:0] kept;
+
+  power_on_reset();
+  lbt.power_on_reset();
+  lbt_load(lbt_case_name("reset"));
+  lbt_program();
+  tlm.stg_en = 5'b01000;
+  tlm.set_parent(MB_STG_LOGIC, MB_STG_NONE);
+  seq_configure();
+
+  // segment 1 of the last domain, which the large build isolates second
+  last = MB_NDOM - 1;
+  kept = lbt.seed[4+last];
+  svc_seed(4 + last, 32'h0);
+  svc_seed_post("post_zero_seed");
+  check_eq("post_zero_seed: model code", lbt.result[15:8], MB_CODE_LB_CFG_SEED);
+  check_eq("post_zero_seed: model item", lbt.result[7:0], last);
+  rd_check(REG_STAGE0 + 16'(4 * MB_STG_LOGIC), {8'h00, 8'(last), MB_CODE_LB_CFG_SEED,
+                                                 MB_UNIT_LBIST, 1'b0, MB_ST_FAIL}, '1,
+           "post_zero_seed: LOGIC record");
+  svc_seed(4 + last, kept);
+
+  // zero seeds in the service segments only
+  for (int d = 0; d < MB_NDOM; d++) begin
+    svc_seed(8 + d, 32'h0);
+    svc_seed(12 + d, 32'h0);
+  end
+  svc_seed_post("post_service_zero");
+  check_eq("post_service_zero: model status", lbt.result[22:20], MB_ST_PASS);
+endtask
+
+// svc_seed_slice(what, dom): one slice that the model refuses for its seed
+task automatic svc_seed_slice(input string what, input int dom);
+  logic [31:0] state_before;
+  logic [31:0] data;
+  int seg;
+  longint unsigned start;
+  longint unsigned rise;
+  rd(LBT_RTS_DOM_STATE + 16'(4 * dom), state_before);
+  seg = int'(state_before[1:0]);
+  while (!lbt.mask_service[seg]) seg = (seg + 1) % 4;
+  lbt_mon_clear();
+  lbt.run(MB_OWN_SLICE, LBT_CONTINUE, dom, seg);
+  check_eq({what, ": model code"}, lbt.result[15:8], MB_CODE_LB_CFG_SEED);
+  rts_win = 1'b1;
+  start = cycle;
+  while (rts_busy !== 1'b1 && cycle - start < 200) @(posedge clk);
+  check(rts_busy === 1'b1, {what, ": slice did not start"});
+  rise = cycle;
+  while (rts_busy === 1'b1 && cycle - start < 200_000) @(posedge clk);
+  rts_win = 1'b0;
+  figure({what, "_busy_cycles"}, cycle - rise);
+  clocks(8);
+  rd(LBT_RTS_LAST, data);
+  check_eq({what, ": rts LAST"}, data, {1'b1, 2'b00, 5'(dom), 1'b0, lbt.result});
+  lbt_check_result(what);
+  svc_no_scan(what);
+  rd_check(LBT_RTS_DOM_STATE + 16'(4 * dom), {24'd0, state_before[7:4], 2'd0, 2'(seg == 2 ? 3 : 2)},
+           32'h0000_00F3, {what, ": DOM_STATE"});
+  tlm.flt_event(MB_SRC_LOGIC_CFG, MB_CODE_LB_CFG_SEED, 8'(dom));
+  check_flt(what);
+  wr(LBT_STATUS, 32'h0000_00F6);
+endtask
+
+task automatic test_lbist_seed_slice();
+  int dom;
+  logic [31:0] kept;
+
+  check(BUILD == 0, "lbist_seed_slice needs the scheduler of the large build");
+  if (BUILD != 0) return;
+  lbt_setup(lbt_case_name("short"));
+  dom = 1;
+  kept = lbt.seed[8+dom];
+  lbt_sched_on(4'(1 << dom));
+
+  // segment 2 refused, segment 3 passes, segment 2 refused again
+  svc_seed(8 + dom, 32'h0);
+  svc_seed_slice("slice_zero_segment2", dom);
+  lbt_slice("slice_segment3", dom);
+  check_eq("slice_segment3: model status", lbt.result[22:20], MB_ST_PASS);
+  svc_seed_slice("slice_zero_again", dom);
+  lbt_slice("slice_segment3_again", dom);
+  svc_seed(8 + dom, kept);
+
+  // zero seeds the slice does not load: other segments and other domains
+  svc_seed(dom, 32'h0);
+  svc_seed(4 + dom, 32'h0);
+  svc_seed(8, 32'h0);
+  svc_seed(12 + 3, 32'h0);
+  lbt_slice("slice_zero_not_loaded", dom);
+  check_eq("slice_zero_not_loaded: model status", lbt.result[22:20], MB_ST_PASS);
+  lbt_slice("slice_segment3_third", dom);
+
+  // cut after its first interval, the slice resumes from the shadow
+  lbt_preempt("slice_cut", dom, 0, 6);
+  check(lbt.lane_seg[dom] == 2 && lbt.lane_int[dom] >= 1, $sformatf(
+        "slice_cut: lane at segment %0d interval %0d, the test needs segment 2 past interval 0",
+        lbt.lane_seg[dom], lbt.lane_int[dom]));
+  svc_seed(8 + dom, 32'h0);
+  lbt_slice("slice_resume_zero", dom, 1'b0);
+  check_eq("slice_resume_zero: model status", lbt.result[22:20], MB_ST_PASS);
+  svc_seed(8 + dom, kept);
+  lbt_sched_off();
+  check_flt("zero-seed slices");
+  check(err_n === 1'b1, "err_n_o asserted by refused slices");
+endtask
+
 // TEST SELECTION
 task automatic run_test_service(input string name, output bit found);
   found = 1'b1;
@@ -413,6 +637,9 @@ task automatic run_test_service(input string name, output bit found);
     "rts_short_windows": test_rts_short_windows();
     "sup_cause_timeout": test_sup_cause_timeout();
     "sup_cause_window": test_sup_cause_window();
+    "lbist_seed_sw": test_lbist_seed_sw();
+    "lbist_seed_post": test_lbist_seed_post();
+    "lbist_seed_slice": test_lbist_seed_slice();
     default: found = 1'b0;
   endcase
   if (found && name.substr(0, 2) == "rts") begin
