@@ -244,8 +244,9 @@ scheduler tests is because the small build has no scheduler.
      - Supply digest, Registers and SUP run
    * - ``sup_adc_timeout``
      - The sixth sample of rail 2 is never answered, so the stage fails
-       with the ADC timeout code. The late answer is ignored and the next
-       run passes. Both builds.
+       with the ADC timeout code. The late answer is ignored, and a clear
+       of the supply fault is refused until the next run, which passes,
+       has measured rail 2 good. Both builds.
      - Supply digest, SUP run and Fault events
    * - ``sup_monitor``
      - Monitored rails move out beyond their window and come back only

@@ -491,18 +491,22 @@ task automatic test_sup_adc_timeout();
       ));
   check_eq("sup_adc_timeout: err_n_o", err_n, 1'b0);
 
-  // the late answer is ignored, and the source clears since no rail is out
+  // the late answer is ignored, and rail 2 stays unmeasured, so its cause
+  // holds and the clear is refused
   adc.stall = 1'b0;
   clocks(200);
   wr(FLT_STATUS, 32'h1 << MB_SRC_SUP);
-  tlm.flt_clear(16'h1 << MB_SRC_SUP);
   clocks(6);
-  check_flt("after the timeout");
+  check_flt("clear after the timeout");
 
-  // the next run passes
+  // the next run measures rail 2 good, which drops the cause
   sup_model.stall_entry = -1;
   sup_post("sup_after_timeout", 5'b00001);
   check_eq("sup_after_timeout: result", sup_model.result_status, MB_ST_PASS);
+  wr(FLT_STATUS, 32'h1 << MB_SRC_SUP);
+  tlm.flt_clear(16'h1 << MB_SRC_SUP);
+  clocks(6);
+  check_flt("clear after the good measurement");
 endtask
 
 // MONITORING SEEN AT THE ADC PORT
