@@ -26,7 +26,8 @@ module mb_flt_chk (
 
   logic        fatal_set;
   logic        fatal_evt;
-  logic [16:0] low_cycles_q;
+  logic [16:0] low_cycles_q;  // cycles low outside the freeze
+  logic [15:0] min_act_prev_q;
   logic [15:0] min_act_at_fall_q;
   logic        err_n_prev_q;
 
@@ -64,17 +65,23 @@ module mb_flt_chk (
   assert property (@(posedge clk) (ret_low_q && !rst_ret_clk_n) |-> !flt_err_n_o);
 
   // MINIMUM ACTIVE TIME
+  // The fall is seen one edge late, so the applicable MIN_ACT is the value
+  // held before the falling edge. Taken any later, a warm reset that asserts
+  // at that same edge would show its reset value instead of the one loaded.
+  // Frozen cycles are not counted because the timer pauses in the freeze.
   always_ff @(posedge clk or negedge rst_ret_clk_n) begin
     if (!rst_ret_clk_n) begin
       low_cycles_q      <= '0;
+      min_act_prev_q    <= '0;
       min_act_at_fall_q <= '0;
       err_n_prev_q      <= 1'b0;
     end else begin
-      err_n_prev_q <= flt_err_n_o;
+      err_n_prev_q   <= flt_err_n_o;
+      min_act_prev_q <= min_act_q;
       if (err_n_prev_q && !flt_err_n_o) begin
-        low_cycles_q      <= 17'd1;
-        min_act_at_fall_q <= min_act_q;
-      end else if (!flt_err_n_o && (low_cycles_q != '1)) begin
+        low_cycles_q      <= {16'd0, !frz};
+        min_act_at_fall_q <= min_act_prev_q;
+      end else if (!flt_err_n_o && !frz && (low_cycles_q != '1)) begin
         low_cycles_q <= low_cycles_q + 17'd1;
       end
     end
