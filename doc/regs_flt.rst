@@ -201,9 +201,13 @@ error flop can only be set:
 - the error flop does not deassert;
 - the minimum-active timer pauses until the freeze falls.
 
-If the error asserts after the internal reset has asserted, the timer
-takes the reset value of ``MIN_ACT`` (1,024), because ``MIN_ACT`` is reset
-with the warm reset.
+The timer is loaded with the value ``MIN_ACT`` holds in the cycle before
+the edge at which the error asserts. An event in the first frozen cycle
+asserts the error at the edge where the internal reset asserts, so the
+timer takes the value software wrote. An event in the second frozen cycle
+asserts it one edge later, after ``MIN_ACT`` has been reset, so the timer
+takes the reset value (1,024). In both cases ``err_n_o`` then stays low
+for at least that many cycles with the freeze low.
 
 We keep taking events in the freeze because an event comes from a flop of
 its source unit, which the internal reset clears at a ``clk`` edge. A set
