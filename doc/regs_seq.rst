@@ -331,6 +331,23 @@ it, or another hang report, waits and follows one per cycle, lowest
 engine first. Several requests for the same hung engine before its report
 is sent give one event.
 
+Apart from that merge, a hung engine raises one ``MB_SRC_WDOG`` event for
+each of these, and for nothing else:
+
+- the hang itself, when it is found;
+- each POST stage decided while its engine is hung;
+- each refused software request or self-check for the hung engine;
+- each slice answered with the hang.
+
+The cause, which stays high while the engine is hung, raises no event.
+A slice answered with the hang is a turn like any other, so the scheduler
+does not wait on a hung engine. With the window open and the hung engine's
+item the only one eligible, a slice is requested, answered and ends every
+8 ``clk`` cycles (the next request rises 6 cycles after ``rts_done``), and
+each raises one event in its ``rts_gnt`` cycle. The count then climbs to
+its saturation at 255 unless software disables the scheduler or clears
+the item's enable.
+
 The POST stage that owned the engine records the hang result as it is
 (``FAIL``, ``MB_UNIT_SEQ``, ``MB_CODE_ENG_HUNG``, item = engine), also when
 its watchdog or a stop caused the abort, and it goes to ``fail_wr``. We
