@@ -80,6 +80,9 @@ module mb_lbist_cfg #(
   reg  [3:0] lb_chk_loads;  // segments that start from their seed
   reg  [3:0] lb_seed_doms;
   reg  [3:0] lb_seed_bad;
+  reg  [7:0] lb_lane_seg_all;  // lane state padded to four domains
+  reg  [23:0] lb_lane_off_all;
+  reg  [7:0] lb_lane_own_all;
   integer    k;
 
   always @(*) begin
@@ -93,12 +96,20 @@ module mb_lbist_cfg #(
         lb_second_dom = k[1:0];
       end
     end
-    lb_lane_seg_a = lane_seg_i[2*lb_first_dom+:2];
-    lb_lane_off_a = lane_off_i[6*lb_first_dom+:6];
-    lb_lane_own_a = lane_own_i[2*lb_first_dom+:2];
-    lb_lane_seg_b = lane_seg_i[2*lb_second_dom+:2];
-    lb_lane_off_b = lane_off_i[6*lb_second_dom+:6];
-    lb_lane_own_b = lane_own_i[2*lb_second_dom+:2];
+    // The domain numbers are two bits wide in every build, so the lane
+    // state is read from a copy with four entries, zero above NDOM.
+    lb_lane_seg_all = 8'd0;
+    lb_lane_off_all = 24'd0;
+    lb_lane_own_all = 8'd0;
+    lb_lane_seg_all[2*NDOM-1:0] = lane_seg_i;
+    lb_lane_off_all[6*NDOM-1:0] = lane_off_i;
+    lb_lane_own_all[2*NDOM-1:0] = lane_own_i;
+    lb_lane_seg_a = lb_lane_seg_all[2*lb_first_dom+:2];
+    lb_lane_off_a = lb_lane_off_all[6*lb_first_dom+:6];
+    lb_lane_own_a = lb_lane_own_all[2*lb_first_dom+:2];
+    lb_lane_seg_b = lb_lane_seg_all[2*lb_second_dom+:2];
+    lb_lane_off_b = lb_lane_off_all[6*lb_second_dom+:6];
+    lb_lane_own_b = lb_lane_own_all[2*lb_second_dom+:2];
 
     lb_chk_code = MB_CODE_NONE;
     lb_chk_mask = lb_mask_sw;
@@ -121,9 +132,9 @@ module mb_lbist_cfg #(
       end else if (!lb_mask_service[slice_seg_i]) begin
         lb_chk_code = MB_CODE_LB_CFG;
       end else if ((run_mode_i == RUN_CONTINUE) &&
-                   (lane_own_i[2*slice_dom_i+:2] == MB_OWN_SLICE) &&
-                   (lane_seg_i[2*slice_dom_i+:2] == slice_seg_i)) begin
-        lb_chk_off = lane_off_i[6*slice_dom_i+:6];
+                   (lb_lane_own_all[2*slice_dom_i+:2] == MB_OWN_SLICE) &&
+                   (lb_lane_seg_all[2*slice_dom_i+:2] == slice_seg_i)) begin
+        lb_chk_off = lb_lane_off_all[6*slice_dom_i+:6];
       end
     end else begin
       if ((lb_cfg_domains == 4'd0) || (count_ones(

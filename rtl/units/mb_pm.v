@@ -267,6 +267,7 @@ module mb_pm #(
 
   // LANES
   wire [NDOM*64-1:0] pm_lane_misr;
+  reg [4*64-1:0] pm_misr_all;  // signatures padded to four domains
   wire [NCHAIN-1:0] pm_mask_word;
   wire [31:0] pm_seed_word = pm_seed_rdata;
 
@@ -277,6 +278,13 @@ module mb_pm #(
       assign pm_mask_word = pm_mask_lo_rdata;
     end
   endgenerate
+
+  // The domain numbers are two bits wide in every build, so the signatures
+  // are read from a copy with four entries, zero above NDOM.
+  always @(*) begin
+    pm_misr_all = {4 * 64{1'b0}};
+    pm_misr_all[NDOM*64-1:0] = pm_lane_misr;
+  end
 
   genvar d;
   generate
@@ -401,7 +409,7 @@ module mb_pm #(
 
   // COMPARE
   wire [63:0] pm_golden_word = {pm_gold_hi_rdata, pm_gold_lo_rdata};
-  wire [63:0] pm_compare_a = (pm_op_q == OP_SELF) ? pm_golden_word : pm_lane_misr[pm_s1_dom_q*64+:64];
+  wire [63:0] pm_compare_a = (pm_op_q == OP_SELF) ? pm_golden_word : pm_misr_all[pm_s1_dom_q*64+:64];
   wire [63:0] pm_compare_b = pm_golden_word ^ {63'd0, pm_s1_flip_q || pm_s1_pass_q};
 
   always @(posedge clk or negedge rst_clk_n) begin
@@ -459,7 +467,7 @@ module mb_pm #(
           if (!sig_ok_i) begin
             pm_rd_err_q <= 1'b1;
           end else if (pm_sig_dom_ok) begin
-            pm_sig_rdata_q <= pm_lane_misr[pm_sig_dom*64+pm_rb_upper*WORD_W+:WORD_W];
+            pm_sig_rdata_q <= pm_misr_all[pm_sig_dom*64+pm_rb_upper*WORD_W+:WORD_W];
           end
         end
       end
