@@ -35,10 +35,11 @@ module mb_mbist_pwr #(
   reg     [NLANE-1:0] fits;
   reg     [NLANE-1:0] cand;
   reg     [NLANE-1:0] pick;
-  reg     [ WT_W-1:0] pick_weight;
   reg     [MEM_W-1:0] pick_mem;
-  reg     [  BUD_W:0] released;
-  reg     [  BUD_W:0] sum_next;
+  reg     [BUD_W-1:0] released;
+  reg     [BUD_W-1:0] kept;
+  reg     [BUD_W-1:0] lane_sum    [0:NLANE-1];
+  reg     [BUD_W-1:0] sum_next;
   reg                 found;
   integer             l;
 
@@ -56,13 +57,11 @@ module mb_mbist_pwr #(
   // LOWEST LANE FIRST
   always @(*) begin
     pick        = {NLANE{1'b0}};
-    pick_weight = {WT_W{1'b0}};
     pick_mem    = {MEM_W{1'b0}};
     found       = 1'b0;
     for (l = 0; l < NLANE; l = l + 1) begin
       if (cand[l] && !found) begin
         pick[l]     = 1'b1;
-        pick_weight = lane_weight[l];
         pick_mem    = lane_mem[l];
         found       = 1'b1;
       end
@@ -70,16 +69,22 @@ module mb_mbist_pwr #(
   end
 
   // HELD WEIGHT SUM
+  // The sum with each lane's weight is formed beside the fit compare and the
+  // grant only selects one, to keep the adder off the compare and pick path.
   always @(*) begin
-    released = {(BUD_W + 1) {1'b0}};
+    released = {BUD_W{1'b0}};
     for (l = 0; l < NLANE; l = l + 1) begin
       if (rel_i[l]) begin
-        released = released + {{(BUD_W + 1 - WT_W) {1'b0}}, held_q[l]};
+        released = released + {{(BUD_W - WT_W) {1'b0}}, held_q[l]};
       end
     end
-    sum_next = {1'b0, sum_q} - released;
-    if (found && !(|(pick & heavy))) begin
-      sum_next = sum_next + {{(BUD_W + 1 - WT_W) {1'b0}}, pick_weight};
+    kept = sum_q - released;
+    sum_next = kept;
+    for (l = 0; l < NLANE; l = l + 1) begin
+      lane_sum[l] = kept + {{(BUD_W - WT_W) {1'b0}}, lane_weight[l]};
+      if (pick[l] && !heavy[l]) begin
+        sum_next = lane_sum[l];
+      end
     end
   end
 
@@ -96,7 +101,7 @@ module mb_mbist_pwr #(
     end else begin
       grant_o    <= pick & ~heavy;
       skip_o     <= pick & heavy;
-      sum_q      <= sum_next[BUD_W-1:0];
+      sum_q      <= sum_next;
       skip_evt_o <= |(pick & heavy);
       skip_mem_o <= pick_mem;
       for (l = 0; l < NLANE; l = l + 1) begin
