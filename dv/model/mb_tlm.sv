@@ -188,6 +188,12 @@ package mb_tlm_pkg;
       flt_event(MB_SRC_WDOG, MB_CODE_ENG_HUNG, 8'(e));
     endfunction
 
+    // hung_request(engine): a software request, self-check or slice for a hung
+    // engine, answered with the hang fault instead of a start
+    function void hung_request(int e);
+      flt_event(MB_SRC_WDOG, MB_CODE_ENG_HUNG, 8'(e));
+    endfunction
+
     // engine_recover(engine): its busy has fallen
     function void engine_recover(int e);
       eng_hung[e]  = 1'b0;
@@ -256,7 +262,8 @@ package mb_tlm_pkg;
 
     // Outcome of one engine run: the record, its least length in cycles and
     // how much longer it may take. An engine that is present answers its
-    // watchdog abort within the abort time-out, a missing one after exactly it.
+    // watchdog abort within the abort time-out. A missing or stuck one never
+    // answers, and its stage records the hang at exactly the time-out.
     function void engine_outcome(int stage, output logic [31:0] rec, output int unsigned length,
                                  output bit hang, output int unsigned spread);
       hang   = 1'b0;
@@ -272,10 +279,14 @@ package mb_tlm_pkg;
                        engine[stage].item);
           length = engine[stage].cycles;
         end
-      end else if (!engine[stage].present || engine[stage].cycles >= wdog[stage]) begin
+      end else if (!engine[stage].present || eng_stuck[stage]) begin
+        // no answer to the watchdog abort, so the stage records the hang
+        rec = record(MB_ST_FAIL, MB_UNIT_SEQ, MB_CODE_ENG_HUNG, 8'(stage));
+        length = wdog[stage] + ABORT_TIMEOUT;
+      end else if (engine[stage].cycles >= wdog[stage]) begin
         rec = record(MB_ST_FAIL, MB_UNIT_SEQ, MB_CODE_WDOG, 8'(stage));
-        length = wdog[stage] + ((engine[stage].present && !eng_stuck[stage]) ? 0 : ABORT_TIMEOUT);
-        spread = (engine[stage].present && !eng_stuck[stage]) ? ABORT_TIMEOUT : 0;
+        length = wdog[stage];
+        spread = ABORT_TIMEOUT;
       end else begin
         rec = record(engine[stage].status, engine[stage].unit, engine[stage].code,
                      engine[stage].item);
@@ -377,14 +388,10 @@ package mb_tlm_pkg;
         foreach (fail_at[i]) if (fail_at[i] < fail_at[best]) best = i;
         fail_time[fail_stage[best]] = fail_at[best];
         if (!first[31]) first = first_record(fail_stage[best], fails[best]);
-        // a stuck engine is hung at the abort limit, before its stage records
-        if (fails[best][15:8] == MB_CODE_WDOG && fails[best][7:4] == MB_UNIT_SEQ &&
-            eng_stuck[fail_stage[best]]) begin
-          engine_hang(fail_stage[best]);
-        end
-        // a stage refused on a hung engine is a fault of its own
+        // a hang replaces the stage's watchdog event, and a stuck engine stays hung
         if (fails[best][15:8] == MB_CODE_ENG_HUNG) begin
           flt_event(MB_SRC_WDOG, MB_CODE_ENG_HUNG, 8'(fail_stage[best]));
+          if (eng_stuck[fail_stage[best]]) eng_hung[fail_stage[best]] = 1'b1;
         end
         // every stage watchdog is fatal, the CLK stage's counted by the clock monitor
         if (fails[best][15:8] == MB_CODE_WDOG &&
