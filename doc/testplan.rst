@@ -645,20 +645,27 @@ scheduler tests is because the small build has no scheduler.
    * - ``hung_lbist``
      - A software logic run is stopped and the engine is then held busy
        at the top (busy forced high, done hidden). The hung-engine fault
-       follows the abort limit with the engine as item and ``err_n_o``
-       low, the owner is released, the software key, the self-check key
-       and a slice are refused, a keyed POST records LOGIC as failed with
-       the hung-engine code, and no start or isolation request reaches the
-       engine. After the release a software run and a slice work again.
-       Both builds (the slice in the large build).
-     - Sequencer, Stops and Run arbiter; Records and codes
+       comes exactly 1,024 cycles after the first abort cycle, with the
+       engine as item and ``err_n_o`` low, and the owner is released. The
+       software key and the self-check key are refused with the hang
+       fault. Every slice of a window is granted without a start and ends
+       in the next cycle with the hang result, at the scheduler's usual
+       spacing, and raises the hang fault again. A keyed POST records
+       LOGIC as failed with the hung-engine code, and no start or
+       isolation request reaches the engine. After the release a software
+       run and a slice work again. Both builds (the slices in the large
+       build).
+     - Sequencer, Hung engines, Run arbiter and Scheduler handshake;
+       Run-time scheduler, Windows and slices
    * - ``hung_crc``
      - The POST image watchdog aborts the reader, which is then held busy.
-       IMG records the watchdog failure once, after the hung-engine fault.
-       A software IMG key is refused, a keyed POST records IMG as failed
-       with the hung-engine code, and the AHB port stays idle. After the
-       release a POST and a software run read the image. Both builds.
-     - Sequencer, Stops and Run arbiter; Records and codes
+       IMG records the hang once, after the hung-engine fault, and the hang
+       replaces the watchdog event and goes to ``FIRST``. A software IMG
+       key is refused with the hang fault, a keyed POST records IMG as
+       failed with the hung-engine code, and the AHB port stays idle.
+       After the release a POST and a software run read the image. Both
+       builds.
+     - Sequencer, Hung engines and Run arbiter; Records and codes
    * - ``frozen_fatal``
      - A fatal event (logic and memory sources) forced at the
        fault-collector inputs for one cycle, on each cycle from three

@@ -2,7 +2,7 @@
 // A test holds an engine busy by forcing its busy high and its done low at the
 // top, from the first cycle of an abort, so that the engine itself finishes
 // its abort unseen and goes idle while the arbiter still sees it busy.
-localparam int HUNG_EVENT_SLACK = 8;  // abort to hung event beyond the abort limit
+localparam int HUNG_EVENT_SLACK = 8;  // search for the hung event beyond the abort limit
 localparam int HUNG_QUIET_CYCLES = 300;
 localparam int HUNG_IMG_LIMIT = 300;
 
@@ -51,6 +51,24 @@ always @(posedge clk) begin
   end
 end
 
+// hung_events_check(what, since, engine, expected): every fault event from the
+// given cycle on is the hang of the engine, and there are as many as expected
+task automatic hung_events_check(input string what, input longint unsigned since, input int e,
+                                 input int unsigned expected);
+  int unsigned seen;
+  seen = 0;
+  foreach (hung_events[i]) begin
+    if (hung_events[i].cycle >= since) begin
+      seen++;
+      check(hung_events[i].source == MB_SRC_WDOG && hung_events[i].code == MB_CODE_ENG_HUNG &&
+            hung_events[i].item == 8'(e), $sformatf(
+            "%s: event of source %0d, code 0x%02h, item %0d in cycle %0d", what,
+            hung_events[i].source, hung_events[i].code, hung_events[i].item, hung_events[i].cycle));
+    end
+  end
+  check_eq({what, ": hang events"}, seen, expected);
+endtask
+
 // ENGINE PORT ACTIVITY
 int unsigned hung_iso_rises;
 int unsigned hung_ahb_cycles;
@@ -63,6 +81,75 @@ always @(posedge clk) begin
   end
   hung_iso_q = iso_req;
 end
+
+// SLICES ON A HUNG ENGINE
+bit                  hung_slice_watch;
+longint unsigned     hung_win_open;  // first cycle with the window seen open
+longint unsigned     hung_win_close;  // first cycle with the window seen closed
+longint unsigned     hung_req_rises [$];
+longint unsigned     hung_grants    [$];
+longint unsigned     hung_dones     [$];
+logic [MB_RES_W-1:0] hung_results   [$];
+logic                hung_req_q;
+logic                hung_win_q;
+
+always @(posedge clk) begin
+  if (hung_slice_watch) begin
+    if (rts_win === 1'b1 && hung_win_q !== 1'b1) hung_win_open = cycle;
+    if (rts_win !== 1'b1 && hung_win_q === 1'b1) hung_win_close = cycle;
+    if (dut.rts_req === 1'b1 && hung_req_q !== 1'b1) hung_req_rises.push_back(cycle);
+    if (dut.rts_gnt === 1'b1) hung_grants.push_back(cycle);
+    if (dut.rts_done === 1'b1) begin
+      hung_dones.push_back(cycle);
+      hung_results.push_back(dut.rts_result);
+    end
+  end
+  hung_req_q = dut.rts_req;
+  hung_win_q = rts_win;
+end
+
+task automatic hung_slice_clear();
+  hung_req_rises.delete();
+  hung_grants.delete();
+  hung_dones.delete();
+  hung_results.delete();
+  hung_win_open  = 0;
+  hung_win_close = 0;
+endtask
+
+// hung_slice_check(what, engine, granted): every slice of a window on the hung
+// engine is granted without a start and ends in the next cycle with the hang,
+// and the scheduler spaces them as for any slice
+task automatic hung_slice_check(input string what, input int e, output int unsigned granted);
+  logic [MB_RES_W-1:0] hang;
+  hang = {MB_ST_FAIL, MB_UNIT_SEQ, MB_CODE_ENG_HUNG, 8'(e)};
+  granted = hung_grants.size();
+  figure({what, "_hung_slices"}, granted);
+  check(granted != 0, {what, ": no slice granted on the hung engine"});
+  check(hung_req_rises.size() != 0 && hung_req_rises[0] == hung_win_open + 4,
+        {what, ": first slice request not 4 cycles after the window opened"});
+
+  // One slice every 8 cycles: the request 4 cycles after the opening or 6 after
+  // the previous end, then the grant and the end one cycle apart. A request may
+  // still rise in the cycle the window is seen closed (it falls in the next),
+  // and the arbiter grants it from its registered decision.
+  check_eq({what, ": slices granted in the window"}, granted,
+           (hung_win_close - hung_win_open - 4) / 8 + 1);
+  check_eq({what, ": slice requests"}, hung_req_rises.size(), granted);
+  check_eq({what, ": slice ends"}, hung_dones.size(), granted);
+  foreach (hung_grants[i]) begin
+    check(i < hung_req_rises.size() && hung_grants[i] == hung_req_rises[i] + 1, $sformatf(
+          "%s: slice %0d not granted in the cycle after its request", what, i));
+    check(i < hung_dones.size() && hung_dones[i] == hung_grants[i] + 1, $sformatf(
+          "%s: slice %0d did not end in the cycle after its grant", what, i));
+    if (i < hung_results.size())
+      check_eq($sformatf("%s: slice %0d result", what, i), hung_results[i], hang);
+    if (i + 1 < hung_req_rises.size() && i < hung_dones.size())
+      check_eq($sformatf("%s: cycles from the end of slice %0d to the next request", what, i),
+               hung_req_rises[i+1] - hung_dones[i], 6);
+    tlm.hung_request(e);
+  end
+endtask
 
 task automatic hung_quiet_clear();
   hung_iso_rises = 0;
@@ -94,9 +181,8 @@ task automatic hung_wait_event(input string what, input int e);
   if (found < 0) return;
   figure({what, "_abort_to_hung_cycles"}, hung_events[found].cycle - hung_abort_at[e]);
   check_eq({what, ": hung fault item"}, hung_events[found].item, e);
-  check(hung_events[found].cycle - hung_abort_at[e] >= mb_tlm_pkg::ABORT_TIMEOUT - 2, $sformatf(
-        "%s: hung fault %0d cycles after the abort, before the abort limit", what,
-        hung_events[found].cycle - hung_abort_at[e]));
+  check_eq({what, ": cycles from the first abort cycle to the hung fault"},
+           hung_events[found].cycle - hung_abort_at[e], mb_tlm_pkg::ABORT_TIMEOUT);
   clocks(4);
   check(err_n === 1'b0, {what, ": err_n_o high 4 cycles after the hung fault"});
   check(err_n_seen === 1'b0 && err_fall_cycle <= hung_events[found].cycle + 4,
@@ -127,8 +213,10 @@ endtask
 // LOGIC ENGINE HELD BUSY AFTER A STOP KEY
 task automatic test_hung_lbist();
   int dom;
-  bit done;
   logic [31:0] data;
+  logic [31:0] slices;
+  int unsigned granted;
+  longint unsigned since;
   dom = 0;
   lbt_setup(lbt_case_name("short"));
   engines_setup();
@@ -153,29 +241,42 @@ task automatic test_hung_lbist();
   wr(LBT_STATUS, 32'h0000_00F6);
   check_flt("lbist hung");
 
-  // software key and self-check key are refused, and nothing starts
+  // software key and self-check key are refused with the hang fault, and nothing starts
   hung_quiet_clear();
+  since = cycle;
   run_key(MB_TGT_LBIST);
-  tlm.flt_event(MB_SRC_BUSY, MB_CODE_BUSY, 8'(MB_TGT_LBIST));
+  tlm.hung_request(MB_ENG_LBIST);
   clocks(HUNG_QUIET_CYCLES);
   wr(REG_SELFCHK, {27'd0, 1'b0, MB_KEY_START});
-  tlm.flt_event(MB_SRC_BUSY, MB_CODE_BUSY, 8'h0F);
+  tlm.hung_request(MB_ENG_LBIST);
   clocks(HUNG_QUIET_CYCLES);
   rd_check(REG_STATUS, 32'h1 << ST_BUSY_REFUSED, 32'h1 << ST_BUSY_REFUSED,
            "lbist: STATUS.BUSY_REFUSED");
   rd_check(REG_STATUS, 32'h0, ST_SW_EVENTS, "lbist: no software run ended");
   wr(REG_STATUS, 32'h1 << ST_BUSY_REFUSED);
+  hung_events_check("lbist keys refused", since, MB_ENG_LBIST, 2);
   check_flt("lbist keys refused");
 
-  // a slice waits
+  // every slice of a window ends at once with the hang
   if (BUILD == 0) begin
+    rd(SCHED_SLICES, slices);
     wr(SCHED_ITEM_EN, 32'(1) << dom);
     rts_enable();
+    since = cycle;
+    hung_slice_clear();
+    hung_slice_watch = 1'b1;
     rts_window(1'b1);
     clocks(HUNG_QUIET_CYCLES);
-    check(rts_busy === 1'b0, "lbist: slice granted on a busy engine");
     rts_window(1'b0);
+    clocks(8);
+    hung_slice_watch = 1'b0;
+    hung_slice_check("lbist", MB_ENG_LBIST, granted);
+    hung_events_check("lbist hung slices", since, MB_ENG_LBIST, granted);
     rts_enable(1'b0);
+    rd_check(SCHED_SLICES, slices + granted, '1, "lbist: SLICES after the hung slices");
+    rd_check(SCHED_LAST, {1'b1, 2'b00, 5'(dom), 1'b0, MB_ST_FAIL, MB_UNIT_SEQ, MB_CODE_ENG_HUNG,
+                          8'(MB_ENG_LBIST)}, '1, "lbist: LAST after the hung slices");
+    check_flt("lbist hung slices");
   end
 
   // a keyed POST records LOGIC as failed on the hung engine, once and in order
@@ -210,6 +311,7 @@ task automatic test_hung_crc();
   img_case_t image;
   logic [31:0] data;
   bit done;
+  longint unsigned since;
   power_on_reset();
   img_read_cases(cases);
   img_pick(cases, "good01", image);
@@ -239,14 +341,17 @@ task automatic test_hung_crc();
   hung_owner_check("crc", MB_ENG_CRC);
   wr(REG_STATUS, 32'h3);
 
-  // software key refused, keyed POST fails IMG at its decision, the bus stays idle
+  // software key refused with the hang fault, keyed POST fails IMG at its decision,
+  // the bus stays idle
   clocks(20);
   hung_quiet_clear();
   wr(IMG_LEN_REG, image.len);
   wr(IMG_BASE_REG, image.base);
+  since = cycle;
   run_key(MB_TGT_IMG);
-  tlm.flt_event(MB_SRC_BUSY, MB_CODE_BUSY, 8'(MB_TGT_IMG));
+  tlm.hung_request(MB_ENG_CRC);
   clocks(HUNG_QUIET_CYCLES);
+  hung_events_check("crc key refused", since, MB_ENG_CRC, 1);
   rd_check(REG_STATUS, 32'h1 << ST_BUSY_REFUSED, (32'h1 << ST_BUSY_REFUSED) | ST_SW_EVENTS,
            "crc: BUSY_REFUSED and no software run");
   wr(REG_STATUS, 32'h1 << ST_BUSY_REFUSED);
