@@ -5,6 +5,7 @@
 localparam int HUNG_EVENT_SLACK = 8;  // search for the hung event beyond the abort limit
 localparam int HUNG_QUIET_CYCLES = 300;
 localparam int HUNG_IMG_LIMIT = 300;
+localparam int HUNG_SLICE_WINDOW = 304;  // closes 4 cycles after the 38th slice request
 
 bit              hung_arm       [MB_NUM_ENG];
 bit              hung_hold      [MB_NUM_ENG];
@@ -130,11 +131,13 @@ task automatic hung_slice_check(input string what, input int e, output int unsig
         {what, ": first slice request not 4 cycles after the window opened"});
 
   // One slice every 8 cycles: the request 4 cycles after the opening or 6 after
-  // the previous end, then the grant and the end one cycle apart. A request may
-  // still rise in the cycle the window is seen closed (it falls in the next),
-  // and the arbiter grants it from its registered decision.
+  // the previous end, then the grant and the end one cycle apart. The window
+  // must not close in a request cycle, where the rules leave open whether the
+  // request still rises.
+  check((hung_win_close - hung_win_open - 4) % 8 != 0,
+        {what, ": the window closed in the cycle of a slice request"});
   check_eq({what, ": slices granted in the window"}, granted,
-           (hung_win_close - hung_win_open - 4) / 8 + 1);
+           (hung_win_close - hung_win_open - 5) / 8 + 1);
   check_eq({what, ": slice requests"}, hung_req_rises.size(), granted);
   check_eq({what, ": slice ends"}, hung_dones.size(), granted);
   foreach (hung_grants[i]) begin
@@ -266,7 +269,7 @@ task automatic test_hung_lbist();
     hung_slice_clear();
     hung_slice_watch = 1'b1;
     rts_window(1'b1);
-    clocks(HUNG_QUIET_CYCLES);
+    clocks(HUNG_SLICE_WINDOW);
     rts_window(1'b0);
     clocks(8);
     hung_slice_watch = 1'b0;
