@@ -390,7 +390,7 @@ in the cycle after the request. Requests are served in this priority:
      - Granted when
      - Otherwise
    * - Keyed POST
-     - No POST active, every engine free, scheduler disabled
+     - No POST active, every engine free or hung, scheduler disabled
      - Refused
    * - Software LBIST or MBIST
      - No POST active, engine free, scheduler disabled
@@ -415,8 +415,9 @@ a response. A run request with a target above ``MB_TGT_SCHED`` is
 ignored, and so is ``MB_TGT_SCHED`` in the small build, which has no
 scheduler.
 
-A keyed POST does not wait for a hung engine. It is granted by the rules
-above, and the stage of the hung engine records the hang.
+A keyed POST does not wait for a hung engine. The stage of the hung
+engine records the hang without starting it, and that record also goes
+to the bank's first-failure record when it is empty.
 
 A refused request sends ``busy_ev`` to mb_reg and raises the non-fatal
 source ``MB_SRC_BUSY`` with code ``MB_CODE_BUSY`` and item = the run
