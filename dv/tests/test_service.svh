@@ -642,8 +642,10 @@ task automatic run_test_service(input string name, output bit found);
     "lbist_seed_slice": test_lbist_seed_slice();
     default: found = 1'b0;
   endcase
+`ifndef MB_TB_GATE
   if (found && name.substr(0, 2) == "rts") begin
     figure("rts_slice_episodes_checked", dut.u_tb_mem_inv_chk.episodes);
     check_eq("slice episodes that changed memory", dut.u_tb_mem_inv_chk.violations, 0);
   end
+`endif
 endtask
