@@ -11,4 +11,5 @@ dv/bfm/mb_iso_bfm.sv
 dv/cut/mb_cut_cg.v
 dv/cut/mb_cut_mac_crc.v
 dv/cut/mb_cut_domain.v
+dv/tb/tb_scan_domain.sv
 dv/tb/tb_top.sv

@@ -10,11 +10,23 @@ module tb_top;
   `include "mb_build.vh"
 
   localparam int NSCAN = MB_NDOM * MB_NCHAIN;
+
+  // CHAINS OF THE LOGIC DOMAINS
+  // Chosen by +CHAIN_LEN=N and +PLAIN_CHAINS before the first clock edge. The
+  // old defines still give the defaults.
 `ifdef MB_TB_CHAIN_LEN
-  localparam int CHAIN_LEN = `MB_TB_CHAIN_LEN;
+  localparam int CHAIN_LEN_DEFAULT = `MB_TB_CHAIN_LEN;
 `else
-  localparam int CHAIN_LEN = 200;
+  localparam int CHAIN_LEN_DEFAULT = 200;
 `endif
+`ifdef MB_TB_PLAIN_CHAINS
+  localparam bit PLAIN_CHAINS_DEFAULT = 1'b1;
+`else
+  localparam bit PLAIN_CHAINS_DEFAULT = 1'b0;
+`endif
+  int CHAIN_LEN;  // run-time constant, upper case as the tests use it
+  bit plain_chains;
+
   localparam real CLK_PERIOD_NS = 1000.0 / 96.0;
   localparam real REF_PERIOD_NS = 1000.0 / 16.0;
 
@@ -206,10 +218,8 @@ module tb_top;
         .iso_ack  (iso_ack[d])
     );
 
-`ifndef MB_TB_PLAIN_CHAINS
-    mb_cut_domain #(
-        .NCHAIN   (MB_NCHAIN),
-        .CHAIN_LEN(CHAIN_LEN)
+    tb_scan_domain #(
+        .NCHAIN(MB_NCHAIN)
     ) cut (
         .clk      (clk),
         .rst_n    (dom_rst_n[d]),
@@ -217,25 +227,10 @@ module tb_top;
         .cg_en    (cg_en[2*d+:2]),
         .scan_en  (scan_en[d]),
         .scan_in  (scan_in[d*MB_NCHAIN+:MB_NCHAIN]),
-        .scan_out (scan_out[d*MB_NCHAIN+:MB_NCHAIN])
+        .scan_out (scan_out[d*MB_NCHAIN+:MB_NCHAIN]),
+        .chain_len(CHAIN_LEN),
+        .plain    (plain_chains)
     );
-`else
-    // Plain chains: shift when enabled, and on capture each flop takes the
-    // XOR of itself and its neighbour so that captures change the signature.
-    logic [CHAIN_LEN-1:0] chain[MB_NCHAIN];
-    for (genvar c = 0; c < MB_NCHAIN; c++) begin : g_chain
-      wire half_en = cg_en[2*d+(c>=MB_NCHAIN/2)];
-      always @(posedge clk or negedge dom_rst_n[d]) begin
-        if (!dom_rst_n[d]) begin
-          chain[c] <= '0;
-        end else if (test_mode[d] && half_en) begin
-          if (scan_en[d]) chain[c] <= {chain[c][CHAIN_LEN-2:0], scan_in[d*MB_NCHAIN+c]};
-          else chain[c] <= chain[c] ^ {chain[c][CHAIN_LEN-2:0], chain[c][CHAIN_LEN-1]};
-        end
-      end
-      assign scan_out[d*MB_NCHAIN+c] = chain[c][CHAIN_LEN-1];
-    end
-`endif
   end
 
   // MEMORIES
@@ -376,9 +371,18 @@ module tb_top;
     clk_mux_en  = 1'b0;
     clk_stopped = 1'b0;
     tlm         = new(BUILD);
+    if (!$value$plusargs("CHAIN_LEN=%d", CHAIN_LEN)) CHAIN_LEN = CHAIN_LEN_DEFAULT;
+    plain_chains = PLAIN_CHAINS_DEFAULT || $test$plusargs("PLAIN_CHAINS");
+    if (!g_dom[0].cut.length_supported()) begin
+      $display("ERROR: no %0s chains of %0d flops in build %0d", plain_chains ? "plain" : "reference",
+               CHAIN_LEN, BUILD);
+      $display("TEST FAILED");
+      $fatal(1, "chain length");
+    end
     if (!$value$plusargs("TEST=%s", name)) name = "smoke";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    $display("tb: test %s, build %0d, seed %0d", name, BUILD, seed);
+    $display("tb: test %s, build %0d, seed %0d, %0s chains of %0d flops", name, BUILD, seed,
+             plain_chains ? "plain" : "reference", CHAIN_LEN);
     run_test(name);
     finish_test();
   end

@@ -173,13 +173,11 @@ bit lbt_ack_force   [MB_NDOM];
 bit lbt_reset_excuse[MB_NDOM];
 
 for (genvar d = 0; d < MB_NDOM; d++) begin : g_lbt_dom
-`ifndef MB_TB_PLAIN_CHAINS
   // prod_lo_d[3] stuck at 1, the fault of the model's case file
   always @(lbt_stuck_on[d]) begin
     if (lbt_stuck_on[d]) g_dom[d].cut.inject_stuck(0, 3, 1'b1);
     else g_dom[d].cut.release_stuck();
   end
-`endif
   always @(lbt_ack_never[d]) g_dom[d].iso.set_never_ack(lbt_ack_never[d]);
 
   always @(lbt_ack_force[d]) begin

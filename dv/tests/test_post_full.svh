@@ -45,12 +45,10 @@ bit          full_cell_value;
 int unsigned full_cell_requests;
 
 for (genvar d = 0; d < MB_NDOM; d++) begin : g_full_dom
-`ifndef MB_TB_PLAIN_CHAINS
   always @(full_stuck_requests) begin
     if (full_stuck_domain == d) g_dom[d].cut.inject_stuck(0, 3, 1'b1);
     else g_dom[d].cut.release_stuck();
   end
-`endif
 end
 
 for (genvar m = 0; m < MB_NMEM; m++) begin : g_full_mem
