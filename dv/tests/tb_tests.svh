@@ -1,3 +1,9 @@
+// Every test is a fork branch of its own, which Verilator turns into a C++
+// function of its own. A case statement put the whole test library into one
+// function, which took the C++ compiler over twenty minutes to optimize.
+// The flag is set before the test's first timing control.
+`define TB_TEST(test) begin if (name == `"test`") begin found = 1'b1; test_``test(); end end
+
 `include "test_apb.svh"
 `include "test_keys.svh"
 `include "test_flt.svh"
@@ -15,37 +21,35 @@
 
 // TEST SELECTION
 task automatic run_test(input string name);
-  case (name)
-    "smoke": test_smoke();
-    "apb_protocol": test_apb_protocol();
-    "keys_stops": test_keys_stops();
-    "keys_software": test_keys_software();
-    "flt_w1c": test_flt_w1c();
-    "flt_err": test_flt_err();
-    "bank_records": test_bank_records();
-    "bank_warm": test_bank_warm();
-    "reset_warm_traffic": test_reset_warm_traffic();
-    "reset_por_traffic": test_reset_por_traffic();
-    "reset_warm_key": test_reset_warm_key();
-    "xstart": test_xstart();
-    "post_skipped": test_post_skipped();
-    "post_missing": test_post_missing();
-    "apb_random": test_apb_random();
-    default: begin
-      bit found;
-      found = 1'b0;
-      run_test_eng(name, found);
-      if (!found) run_test_clk(name, found);
-      if (!found) run_test_mem(name, found);
-      if (!found) run_test_lbist(name, found);
-      if (!found) run_test_post(name, found);
-      if (!found) run_test_safety(name, found);
-      if (!found) run_test_service(name, found);
-      if (!found) begin
-        $display("ERROR: unknown test %s", name);
-        $display("TEST FAILED");
-        $fatal(1, "unknown test");
-      end
-    end
-  endcase
+  bit found;
+  found = 1'b0;
+  fork
+    `TB_TEST(smoke)
+    `TB_TEST(apb_protocol)
+    `TB_TEST(keys_stops)
+    `TB_TEST(keys_software)
+    `TB_TEST(flt_w1c)
+    `TB_TEST(flt_err)
+    `TB_TEST(bank_records)
+    `TB_TEST(bank_warm)
+    `TB_TEST(reset_warm_traffic)
+    `TB_TEST(reset_por_traffic)
+    `TB_TEST(reset_warm_key)
+    `TB_TEST(xstart)
+    `TB_TEST(post_skipped)
+    `TB_TEST(post_missing)
+    `TB_TEST(apb_random)
+  join
+  if (!found) run_test_eng(name, found);
+  if (!found) run_test_clk(name, found);
+  if (!found) run_test_mem(name, found);
+  if (!found) run_test_lbist(name, found);
+  if (!found) run_test_post(name, found);
+  if (!found) run_test_safety(name, found);
+  if (!found) run_test_service(name, found);
+  if (!found) begin
+    $display("ERROR: unknown test %s", name);
+    $display("TEST FAILED");
+    $fatal(1, "unknown test");
+  end
 endtask

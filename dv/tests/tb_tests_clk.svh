@@ -2,21 +2,20 @@
 
 // TEST SELECTION
 task automatic run_test_clk(input string name, output bit found);
-  found = 1'b1;
+  found = 1'b0;
   if (clk_model == null) clk_model = new(BUILD);
-  case (name)
-    "clk_post_pass": test_clk_post_pass();
-    "clk_lock_boundary": test_clk_lock_boundary();
-    "clk_degraded": test_clk_degraded();
-    "clk_loss": test_clk_loss();
-    "clk_drift": test_clk_drift();
-    "clk_dr9": test_clk_dr9();
-    "clk_dr10": test_clk_dr10();
-    "clk_dr11": test_clk_dr11();
-    "clk_source_gap": test_clk_source_gap();
-    "clk_warm": test_clk_warm();
-    "clk_config": test_clk_config();
-    "clk_load": test_clk_load();
-    default: found = 1'b0;
-  endcase
+  fork
+    `TB_TEST(clk_post_pass)
+    `TB_TEST(clk_lock_boundary)
+    `TB_TEST(clk_degraded)
+    `TB_TEST(clk_loss)
+    `TB_TEST(clk_drift)
+    `TB_TEST(clk_dr9)
+    `TB_TEST(clk_dr10)
+    `TB_TEST(clk_dr11)
+    `TB_TEST(clk_source_gap)
+    `TB_TEST(clk_warm)
+    `TB_TEST(clk_config)
+    `TB_TEST(clk_load)
+  join
 endtask

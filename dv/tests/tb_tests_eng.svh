@@ -125,25 +125,24 @@ endtask
 
 // TEST SELECTION
 task automatic run_test_eng(input string name, output bit found);
-  found = 1'b1;
-  case (name)
-    "sup_post_pass": test_sup_post_pass();
-    "sup_outliers": test_sup_outliers();
-    "sup_rail_fail": test_sup_rail_fail();
-    "sup_order": test_sup_order();
-    "sup_adc_timeout": test_sup_adc_timeout();
-    "sup_monitor": test_sup_monitor();
-    "sup_keyed_post": test_sup_keyed_post();
-    "sup_stop": test_sup_stop();
-    "sup_reset_quiet": test_sup_reset_quiet();
-    "img_cases": test_img_cases();
-    "img_throughput": test_img_throughput();
-    "img_errors": test_img_errors();
-    "img_config": test_img_config();
-    "img_abort": test_img_abort();
-    "img_post": test_img_post();
-    "post_img_supply": test_post_img_supply();
-    "post_img_warm": test_post_img_warm();
-    default: found = 1'b0;
-  endcase
+  found = 1'b0;
+  fork
+    `TB_TEST(sup_post_pass)
+    `TB_TEST(sup_outliers)
+    `TB_TEST(sup_rail_fail)
+    `TB_TEST(sup_order)
+    `TB_TEST(sup_adc_timeout)
+    `TB_TEST(sup_monitor)
+    `TB_TEST(sup_keyed_post)
+    `TB_TEST(sup_stop)
+    `TB_TEST(sup_reset_quiet)
+    `TB_TEST(img_cases)
+    `TB_TEST(img_throughput)
+    `TB_TEST(img_errors)
+    `TB_TEST(img_config)
+    `TB_TEST(img_abort)
+    `TB_TEST(img_post)
+    `TB_TEST(post_img_supply)
+    `TB_TEST(post_img_warm)
+  join
 endtask

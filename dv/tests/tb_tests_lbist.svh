@@ -2,27 +2,26 @@
 
 // TEST SELECTION
 task automatic run_test_lbist(input string name, output bit found);
-  found = 1'b1;
+  found = 1'b0;
   if (lbt == null) lbt = new(BUILD);
-  case (name)
-    "lbist_sw": test_lbist_sw();
-    "lbist_timeline": test_lbist_timeline();
-    "lbist_post": test_lbist_post();
-    "lbist_stuck": test_lbist_stuck();
-    "lbist_modes": test_lbist_modes();
-    "lbist_wrong_key": test_lbist_wrong_key();
-    "lbist_idle": test_lbist_idle();
-    "lbist_chain_len": test_lbist_chain_len();
-    "lbist_diag": test_lbist_diag();
-    "lbist_selfcheck": test_lbist_selfcheck();
-    "lbist_sig_access": test_lbist_sig_access();
-    "lbist_preempt": test_lbist_preempt();
-    "lbist_dr2": test_lbist_dr2();
-    "lbist_dr4": test_lbist_dr4();
-    "lbist_dr6": test_lbist_dr6();
-    "lbist_warm_slice": test_lbist_warm_slice();
-    "lbist_late_ack": test_lbist_late_ack();
-    "lbist_iso_timeout": test_lbist_iso_timeout();
-    default: found = 1'b0;
-  endcase
+  fork
+    `TB_TEST(lbist_sw)
+    `TB_TEST(lbist_timeline)
+    `TB_TEST(lbist_post)
+    `TB_TEST(lbist_stuck)
+    `TB_TEST(lbist_modes)
+    `TB_TEST(lbist_wrong_key)
+    `TB_TEST(lbist_idle)
+    `TB_TEST(lbist_chain_len)
+    `TB_TEST(lbist_diag)
+    `TB_TEST(lbist_selfcheck)
+    `TB_TEST(lbist_sig_access)
+    `TB_TEST(lbist_preempt)
+    `TB_TEST(lbist_dr2)
+    `TB_TEST(lbist_dr4)
+    `TB_TEST(lbist_dr6)
+    `TB_TEST(lbist_warm_slice)
+    `TB_TEST(lbist_late_ack)
+    `TB_TEST(lbist_iso_timeout)
+  join
 endtask

@@ -6,13 +6,12 @@
 
 // TEST SELECTION
 task automatic run_test_safety(input string name, output bit found);
-  found = 1'b1;
-  case (name)
+  found = 1'b0;
 `ifndef MB_TB_GATE
-    "hung_lbist": test_hung_lbist();
-    "hung_crc": test_hung_crc();
-    "frozen_fatal": test_frozen_fatal();
+  fork
+    `TB_TEST(hung_lbist)
+    `TB_TEST(hung_crc)
+    `TB_TEST(frozen_fatal)
+  join
 `endif
-    default: found = 1'b0;
-  endcase
 endtask

@@ -630,18 +630,17 @@ endtask
 
 // TEST SELECTION
 task automatic run_test_service(input string name, output bit found);
-  found = 1'b1;
+  found = 1'b0;
   if (mem_model == null) mem_model = new(BUILD);
   if (lbt == null) lbt = new(BUILD);
-  case (name)
-    "rts_short_windows": test_rts_short_windows();
-    "sup_cause_timeout": test_sup_cause_timeout();
-    "sup_cause_window": test_sup_cause_window();
-    "lbist_seed_sw": test_lbist_seed_sw();
-    "lbist_seed_post": test_lbist_seed_post();
-    "lbist_seed_slice": test_lbist_seed_slice();
-    default: found = 1'b0;
-  endcase
+  fork
+    `TB_TEST(rts_short_windows)
+    `TB_TEST(sup_cause_timeout)
+    `TB_TEST(sup_cause_window)
+    `TB_TEST(lbist_seed_sw)
+    `TB_TEST(lbist_seed_post)
+    `TB_TEST(lbist_seed_slice)
+  join
 `ifndef MB_TB_GATE
   if (found && name.substr(0, 2) == "rts") begin
     figure("rts_slice_episodes_checked", dut.u_tb_mem_inv_chk.episodes);
