@@ -2,13 +2,138 @@
 
 import argparse
 import collections
+import concurrent.futures
+import glob
+import os
 import re
+import shutil
+import subprocess
 import sys
+import time
 
 FIELD = re.compile("\x01([^\x02]*)\x02([^\x01]*)")
 RECORD = re.compile(r"^C '(.*)' (\d+)$")
+RUN_TIMEOUT_S = 3 * 3600
 
 
+# RUNS
+def read_list(path, builds):
+    runs = []
+    with open(path, encoding="utf-8") as handle:
+        for number, text in enumerate(handle, 1):
+            words = text.split()
+            if not words or words[0].startswith("#"):
+                continue
+            if len(words) < 3:
+                sys.exit(f"{path}:{number}: expected 'TEST BUILD SEED [PLUSARGS]', got: {text.strip()}")
+            name, build, seed, extra = words[0], words[1], words[2], words[3:]
+            defines = [word for word in extra if word.startswith("+define+")]
+            if defines:
+                # The model is shared by every run of a build, so a define
+                # would be dropped without notice.
+                sys.exit(f"{path}:{number}: {' '.join(defines)} needs a model of its own; "
+                         "give the option as a plusarg")
+            if build not in builds:
+                continue
+            runs.append({"name": name, "build": build, "seed": seed, "extra": extra,
+                         "top": "tb_top", "tag": f"{name}.b{build}.s{seed}",
+                         "pass": re.compile(r"^TEST PASSED", re.M)})
+    return runs
+
+
+def read_units(text, builds):
+    runs = []
+    for number, item in enumerate(text.split(), 1):
+        parts = item.split(":", 3)
+        if len(parts) < 3:
+            sys.exit(f"coverage: unit run {item} is not NAME:TOP:BUILD[:PLUSARGS]")
+        name, top, build = parts[:3]
+        extra = parts[3].split(",") if len(parts) > 3 and parts[3] else []
+        if build not in builds:
+            continue
+        runs.append({"name": top, "build": build, "seed": "1", "extra": extra, "top": top,
+                     "tag": f"{top}.{number}.b{build}",
+                     "pass": re.compile(rf"^(PASS {top}|{top}: PASS)", re.M)})
+    return runs
+
+
+def run_one(run, out, python):
+    model = os.path.join(out, "obj", f"{run['top']}.b{run['build']}", "Vtb")
+    data = os.path.join(out, "data", f"b{run['build']}", f"{run['tag']}.dat")
+    scratch = os.path.join(out, "run", run["tag"])
+    log = os.path.join(out, "log", f"{run['tag']}.log")
+    os.makedirs(scratch, exist_ok=True)
+    command = [model, f"+TEST={run['name']}", f"+SEED={run['seed']}", f"+PYTHON={python}",
+               f"+OUTDIR={scratch}", f"+verilator+seed+{run['seed']}", "+verilator+rand+reset+2",
+               *run["extra"], f"+verilator+coverage+file+{data}"]
+    start = time.monotonic()
+    with open(log, "w", encoding="utf-8") as handle:
+        handle.write(" ".join(command) + "\n")
+        handle.flush()
+        try:
+            status = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT,
+                                    timeout=RUN_TIMEOUT_S).returncode
+        except subprocess.TimeoutExpired:
+            status = "timeout"
+    took = time.monotonic() - start
+    with open(log, encoding="utf-8", errors="replace") as handle:
+        passed = status == 0 and bool(run["pass"].search(handle.read()))
+    if not passed and os.path.exists(data):
+        os.remove(data)
+    return passed, took
+
+
+def command_run(args):
+    builds = args.builds.split()
+    runs = read_list(args.list, builds) + read_units(args.units, builds)
+    if not runs:
+        sys.exit("coverage: no run in the list")
+    known = read_known(args.known)
+    for folder in ("data", "log", "run"):
+        shutil.rmtree(os.path.join(args.out, folder), ignore_errors=True)
+    for build in builds:
+        os.makedirs(os.path.join(args.out, "data", f"b{build}"), exist_ok=True)
+    os.makedirs(os.path.join(args.out, "log"), exist_ok=True)
+
+    # Longest first, by the times of the previous run, so that the slow
+    # tests do not end up alone at the tail.
+    times_path = os.path.join(args.out, "times.txt")
+    previous = {}
+    if os.path.exists(times_path):
+        with open(times_path, encoding="utf-8") as handle:
+            for text in handle:
+                tag, _, took = text.partition(" ")
+                previous[tag] = float(took)
+    order = sorted(runs, key=lambda run: -previous.get(run["tag"], 1e9))
+
+    failures = 0
+    times = {}
+    start = time.monotonic()
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {pool.submit(run_one, run, args.out, args.python): run for run in order}
+        for future in concurrent.futures.as_completed(futures):
+            run = futures[future]
+            passed, took = future.result()
+            times[run["tag"]] = took
+            if passed:
+                verdict = "PASS"
+            elif run["name"] in known:
+                verdict = "KNOWN-FAIL"
+            else:
+                verdict = "FAIL"
+                failures += 1
+            print(f"{verdict:<10} {run['name']:<32} build {run['build']} seed {run['seed']:<6} "
+                  f"{' '.join(run['extra'])[:40]:<40} {took:6.0f}s", flush=True)
+    with open(times_path, "w", encoding="utf-8") as handle:
+        for tag, took in sorted(times.items()):
+            handle.write(f"{tag} {took:.1f}\n")
+    print(f"coverage: {len(runs)} runs on {args.jobs} jobs in {time.monotonic() - start:.0f}s, "
+          f"{failures} unexpected failures, longest {max(times.values()):.0f}s, "
+          f"sum {sum(times.values()):.0f}s")
+    return 1 if failures else 0
+
+
+# COVERAGE DATA
 def span_lines(fields):
     span = fields.get("S", fields.get("l", "0"))
     lines = set()
@@ -25,6 +150,7 @@ def read_points(path):
     # the instances of a module are folded into one.
     points = collections.OrderedDict()
     user = collections.OrderedDict()
+    groups = collections.OrderedDict()
     with open(path, encoding="latin-1") as handle:
         for text in handle:
             match = RECORD.match(text.rstrip("\n"))
@@ -34,6 +160,10 @@ def read_points(path):
             count = int(match.group(2))
             kind = fields.get("t", "")
             source = fields.get("f", "")
+            if kind == "covergroup":
+                key = fields.get("h", "")
+                groups[key] = groups.get(key, 0) + count
+                continue
             if kind == "user":
                 key = (source, int(fields.get("l", 0)), fields.get("o", ""))
                 user[key] = user.get(key, 0) + count
@@ -51,7 +181,7 @@ def read_points(path):
             key = (source, int(fields.get("l", 0)), int(fields.get("n", 0)), kind,
                    fields.get("o", ""))
             points[key] = points.get(key, 0) + count
-    return points, user
+    return points, user, groups
 
 
 def read_exclusions(path):
@@ -69,9 +199,16 @@ def read_exclusions(path):
             if not first.isdigit() or not (last or first).isdigit():
                 sys.exit(f"{path}:{number}: line or line range missing in {parts[0]}")
             rules.append({"source": source, "first": int(first), "last": int(last or first),
-                          "kind": parts[1],
-                          "reason": parts[2], "where": f"{path}:{number}", "used": 0})
+                          "kind": parts[1], "reason": parts[2], "where": f"{path}:{number}",
+                          "used": 0})
     return rules
+
+
+def read_known(path):
+    if not path or not os.path.exists(path):
+        return set()
+    with open(path, encoding="utf-8") as handle:
+        return {text.split("#")[0].strip() for text in handle} - {""}
 
 
 def excluded(key, rules):
@@ -88,87 +225,160 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
-def main():
-    parser = argparse.ArgumentParser(
-        description="Line and branch coverage of the RTL from a merged Verilator coverage file.")
-    parser.add_argument("data", help="merged coverage file from verilator_coverage --write")
-    parser.add_argument("--exclude", required=True,
-                        help="exclusion list, lines of FILE:LINE[-LAST] KIND REASON, KIND line, branch or any")
-    parser.add_argument("--target", type=float, default=90.0, help="percent for lines and branches")
-    parser.add_argument("--misses", action="store_true", help="list every point never hit")
-    parser.add_argument("--known", help="known-issues list; a miss named there as coverage-line "
-                        "or coverage-branch is reported and does not fail")
-    args = parser.parse_args()
-
-    points, user = read_points(args.data)
-    if not points:
-        sys.exit(f"coverage: no RTL coverage points in {args.data}")
-    rules = read_exclusions(args.exclude)
-
-    # TALLY PER UNIT
-    tally = collections.OrderedDict()
+def tally(points, rules):
+    units = collections.OrderedDict()
     total = {"line": [0, 0], "branch": [0, 0]}
     misses = []
-    skipped = 0
     for key in sorted(points):
         source, line, _, kind, comment = key
         if excluded(key, rules):
-            skipped += 1
             continue
         unit = source.rsplit("/", 1)[-1].rsplit(".", 1)[0]
-        counts = tally.setdefault(unit, {"line": [0, 0], "branch": [0, 0]})
+        counts = units.setdefault(unit, {"line": [0, 0], "branch": [0, 0]})
         hit = points[key] > 0
-        counts[kind][0] += hit
-        counts[kind][1] += 1
-        total[kind][0] += hit
-        total[kind][1] += 1
+        for target in (counts[kind], total[kind]):
+            target[0] += hit
+            target[1] += 1
         if not hit:
-            misses.append(f"{source}:{line} {kind} {comment}")
+            misses.append((source, line, kind, comment))
+    return units, total, misses
 
-    # REPORT
+
+def regions(misses):
+    # Missed points no more than three lines apart form one region.
+    found = []
+    for source, line, _, _ in sorted(misses):
+        if found and found[-1][0] == source and line - found[-1][2] <= 3:
+            found[-1][2] = line
+            found[-1][3] += 1
+        else:
+            found.append([source, line, line, 1])
+    return sorted(found, key=lambda region: -region[3])
+
+
+def merge(tool, files, out):
+    if not files:
+        return False
+    result = subprocess.run([tool, "--write", out, *files], stdout=subprocess.PIPE,
+                            stderr=subprocess.STDOUT, text=True)
+    if result.returncode != 0 or not os.path.exists(out):
+        print(result.stdout)
+        sys.exit(f"coverage: {tool} could not merge into {out}")
+    return True
+
+
+def row(label, line, branch):
+    return (f"{label:<16} {line[0]:>7}/{line[1]:<7} {percent(*line):>6.1f} "
+            f"{branch[0]:>7}/{branch[1]:<7} {percent(*branch):>6.1f}")
+
+
+def command_report(args):
+    builds = args.builds.split()
+    failed = False
+    merged = {}
+
+    # MERGE
+    for build in builds:
+        files = sorted(glob.glob(os.path.join(args.out, "data", f"b{build}", "*.dat")))
+        target = os.path.join(args.out, f"merged.b{build}.dat")
+        if merge(args.merge_tool, files, target):
+            merged[f"build {build}"] = target
+        else:
+            print(f"coverage: no passing run of build {build}, so it has no figure")
+            failed = True
+    all_files = sorted(glob.glob(os.path.join(args.out, "data", "b*", "*.dat")))
+    target = os.path.join(args.out, "merged.dat")
+    if not merge(args.merge_tool, all_files, target):
+        sys.exit("coverage: no passing run, nothing to report")
+    merged["merged"] = target
+
+    # PER BUILD
+    results = {}
+    for label, path in merged.items():
+        points, user, groups = read_points(path)
+        if not points:
+            sys.exit(f"coverage: no RTL coverage points in {path}")
+        rules = read_exclusions(args.exclude)
+        results[label] = (tally(points, rules), user, groups, rules)
+
+    (units, total, misses), user, groups, rules = results["merged"]
     print(f"{'unit':<16} {'lines':>15} {'%':>7} {'branches':>15} {'%':>7}")
-    for unit, counts in tally.items():
-        line_hit, line_all = counts["line"]
-        branch_hit, branch_all = counts["branch"]
-        print(f"{unit:<16} {line_hit:>7}/{line_all:<7} {percent(line_hit, line_all):>6.1f} "
-              f"{branch_hit:>7}/{branch_all:<7} {percent(branch_hit, branch_all):>6.1f}")
-    line_pct = percent(*total["line"])
-    branch_pct = percent(*total["branch"])
-    print(f"{'total':<16} {total['line'][0]:>7}/{total['line'][1]:<7} {line_pct:>6.1f} "
-          f"{total['branch'][0]:>7}/{total['branch'][1]:<7} {branch_pct:>6.1f}")
-    print(f"excluded lines and branches: {skipped} by {len(rules)} exclusions")
+    for unit, counts in units.items():
+        print(row(unit, counts["line"], counts["branch"]))
+    print()
+    for label, ((_, build_total, _), _, _, _) in results.items():
+        print(row(label, build_total["line"], build_total["branch"]))
+    print(f"excluded by {len(rules)} exclusions: {sum(rule['used'] for rule in rules)} points")
 
+    # COVER POINTS
+    print()
+    group_hit = sum(1 for count in groups.values() if count)
+    print(f"test-plan cover points: {group_hit}/{len(groups)} bins hit")
+    for name, count in groups.items():
+        print(f"  {name:<60} {count:>10}{'' if count else '  never hit'}")
+    if not groups:
+        print("coverage: no covergroup bin in the data")
+        failed = True
+    elif group_hit < len(groups):
+        failed = True
     user_hit = sum(1 for count in user.values() if count)
-    print(f"cover properties and bins: {user_hit}/{len(user)} hit")
+    print(f"checker cover properties: {user_hit}/{len(user)} hit")
     for (source, line, name), count in user.items():
         if not count:
             print(f"  never hit: {source}:{line} {name}")
 
     if args.misses:
-        for miss in misses:
-            print(f"  missed: {miss}")
+        for source, line, kind, comment in misses:
+            print(f"  missed: {source}:{line} {kind} {comment}")
+    if args.regions:
+        print()
+        print(f"largest regions of missed lines and branches (at most {args.regions}):")
+        for source, first, last, count in regions(misses)[:args.regions]:
+            print(f"  {source}:{first}-{last} {count} points")
 
     # VERDICT
-    failed = False
     for rule in rules:
         if not rule["used"]:
             print(f"coverage: {rule['where']} matches no coverage point")
             failed = True
-    known = set()
-    if args.known:
-        with open(args.known) as handle:
-            known = {text.split("#")[0].strip() for text in handle}
+    line_pct = percent(*total["line"])
+    branch_pct = percent(*total["branch"])
     for kind, value in (("line", line_pct), ("branch", branch_pct)):
         if value < args.target:
-            listed = f"coverage-{kind}" in known
-            print(f"coverage: {kind} coverage {value:.1f} % is below the target of {args.target:g} %"
-                  + (" (a listed known issue)" if listed else ""))
-            failed = failed or not listed
-    if failed:
-        return 1
-    if min(line_pct, branch_pct) >= args.target:
-        print(f"coverage: lines {line_pct:.1f} %, branches {branch_pct:.1f} %, target {args.target:g} % met")
-    return 0
+            print(f"coverage: {kind} coverage {value:.1f} % is below the target of {args.target:g} %")
+            failed = True
+    if not failed:
+        print(f"coverage: lines {line_pct:.1f} %, branches {branch_pct:.1f} %, "
+              f"{group_hit} cover bins, target {args.target:g} % met")
+    return 1 if failed else 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Verilator coverage runs and report of the RTL.")
+    commands = parser.add_subparsers(dest="command", required=True)
+
+    run = commands.add_parser("run", help="run the test list and unit runs on the built models")
+    run.add_argument("--out", required=True, help="coverage folder with obj/<top>.b<build>/Vtb")
+    run.add_argument("--jobs", type=int, default=os.cpu_count())
+    run.add_argument("--list", required=True, help="regression list, TEST BUILD SEED [PLUSARGS]")
+    run.add_argument("--units", default="", help="unit runs, NAME:TOP:BUILD[:PLUSARGS,...]")
+    run.add_argument("--known", help="known-failure list")
+    run.add_argument("--builds", default="0 1")
+    run.add_argument("--python", default="python3", help="interpreter for the tests' NumPy checks")
+
+    report = commands.add_parser("report", help="merge the runs' data and check the targets")
+    report.add_argument("--out", required=True)
+    report.add_argument("--builds", default="0 1")
+    report.add_argument("--exclude", required=True,
+                        help="exclusion list, lines of FILE:LINE[-LAST] KIND REASON")
+    report.add_argument("--target", type=float, default=90.0, help="percent for lines and branches")
+    report.add_argument("--merge-tool", default="verilator_coverage")
+    report.add_argument("--misses", action="store_true", help="list every point never hit")
+    report.add_argument("--regions", type=int, default=0,
+                        help="list this many of the largest regions of missed points")
+
+    args = parser.parse_args()
+    return command_run(args) if args.command == "run" else command_report(args)
 
 
 if __name__ == "__main__":
