@@ -135,19 +135,30 @@ module mb_clk_cnt_chk #(
 );
 
   logic coherent;
+  bit   reset_seen = 1'b0;
+  bit   armed = 1'b0;
 
-  // a counter that starts from an unknown pair is judged from its first step on
   assign coherent = (gray_o == (cnt_bin_q ^ (cnt_bin_q >> 1)));
 
+  // The counter's flops start from any value until its synchronized reset
+  // has been low once, so the checks start one edge after that reset ends.
+  // Both flags have declared initial values because a random start must not
+  // arm them.
+  always @(posedge mclk or negedge cnt_rst_n) begin
+    if (!cnt_rst_n) begin
+      reset_seen <= 1'b1;
+      armed      <= 1'b0;
+    end else begin
+      armed <= reset_seen;
+    end
+  end
+
   a_gray_step :
-  assert property (@(posedge mclk) disable iff (!cnt_rst_n) $past(
-      coherent
-  ) |-> ($countones(
-      gray_o ^ $past(gray_o)
-  ) <= 1));
+  assert property (@(posedge mclk) disable iff (!cnt_rst_n || !armed)
+      $countones(gray_o ^ $past(gray_o)) <= 1);
 
   a_gray_coherent :
-  assert property (@(posedge mclk) disable iff (!cnt_rst_n) $past(coherent) |-> coherent);
+  assert property (@(posedge mclk) disable iff (!cnt_rst_n || !armed) coherent);
 
 endmodule
 
