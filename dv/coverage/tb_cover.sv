@@ -1,0 +1,195 @@
+// Cover points of the test plan, sampled inside mb_top.
+module tb_cover (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        rst_ret_n,
+    input logic        psel,
+    input logic        pwrite,
+    input logic [15:0] paddr,
+    input logic        frz,
+    input logic        win0_wr,
+    input logic [ 9:0] win0_word,
+    input logic [31:0] rb_wdata,
+    input logic        bank_clr,
+    input logic        post_busy,
+    input logic [15:0] flt_evt,
+    input logic [15:0] w1c,
+    input logic [ 7:0] busy_item,
+    input logic [ 7:0] access_count,
+    input logic        recover,
+    input logic        pend_valid,
+    input logic        first_set,
+    input logic [ 2:0] first_stage,
+    input logic        strap_grant
+);
+
+  `include "mb_defs.vh"
+
+  localparam logic [9:0] WORD_RUN_CTRL = 10'h001;
+  localparam logic [9:0] WORD_BANK_CLR = 10'h041;
+  localparam logic [15:0] ADDR_BANK_CLR = 16'h0104;
+
+  // FAULT STATUS CLEARS
+  // Cycles from the latest event of a source to a W1C of its status bit
+  longint unsigned cycle;
+  longint unsigned last_event[MB_NUM_SRC];
+  longint unsigned w1c_gap;
+
+  covergroup cg_w1c;
+    cp_gap: coverpoint w1c_gap {
+      bins same_cycle = {0};
+      bins one_after = {1};
+      bins two_after = {2};
+      bins three_after = {3};
+    }
+  endgroup
+
+  cg_w1c w1c_cover = new;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    for (int s = 0; s < MB_NUM_SRC; s++) begin
+      if (w1c[s] === 1'b1 && last_event[s] != 0) begin
+        w1c_gap = flt_evt[s] === 1'b1 ? 0 : cycle - last_event[s];
+        w1c_cover.sample();
+      end
+      if (flt_evt[s] === 1'b1) last_event[s] <= cycle;
+    end
+  end
+
+  initial begin
+    cycle = 1;
+    for (int s = 0; s < MB_NUM_SRC; s++) last_event[s] = 0;
+  end
+
+  // RESETS DURING APB TRANSFERS
+  bit       warm;
+  bit [1:0] transfer;  // PSEL, PWRITE
+
+  covergroup cg_reset_in_transfer;
+    cp_reset: coverpoint warm {bins power_on = {1'b0}; bins warm = {1'b1};}
+    cp_transfer: coverpoint transfer {bins write = {2'b11}; bins read = {2'b10};}
+    x_reset_transfer: cross cp_reset, cp_transfer;
+  endgroup
+
+  cg_reset_in_transfer reset_cover = new;
+
+  always @(negedge rst_n) begin
+    if (rst_ret_n === 1'b1) begin
+      warm     = 1'b1;
+      transfer = {psel === 1'b1, pwrite === 1'b1};
+      reset_cover.sample();
+    end
+  end
+
+  always @(negedge rst_ret_n) begin
+    warm     = 1'b0;
+    transfer = {psel === 1'b1, pwrite === 1'b1};
+    reset_cover.sample();
+  end
+
+  // KEYS
+  logic [3:0] key;
+
+  covergroup cg_stop_key;
+    cp_key: coverpoint key {bins stop[] = {[4'h0 : 4'h9], [4'hB : 4'hF]};}
+  endgroup
+
+  cg_stop_key stop_cover = new;
+
+  always @(posedge clk) begin
+    if (win0_wr === 1'b1 && frz === 1'b0 && win0_word == WORD_RUN_CTRL) begin
+      key = rb_wdata[3:0];
+      stop_cover.sample();
+    end
+  end
+
+  // REFUSED STARTS
+  covergroup cg_refusal @(posedge clk iff (flt_evt[MB_SRC_BUSY] === 1'b1));
+    cp_target: coverpoint busy_item {
+      bins post = {MB_TGT_POST};
+      bins lbist = {MB_TGT_LBIST};
+      bins mbist = {MB_TGT_MBIST};
+      bins selfcheck = {8'h0F};
+    }
+  endgroup
+
+  cg_refusal refusal_cover = new;
+
+  // RESULT BANK
+  covergroup cg_pending_at_recovery @(posedge clk iff (recover === 1'b1));
+    cp_pending: coverpoint pend_valid {bins img_pending = {1'b1};}
+  endgroup
+
+  covergroup cg_first_failure @(posedge clk iff (first_set === 1'b1));
+    cp_stage: coverpoint first_stage {bins img = {MB_STG_IMG};}
+  endgroup
+
+  covergroup cg_bank_clear_in_post @(posedge clk iff (bank_clr === 1'b1));
+    cp_post: coverpoint post_busy {bins post_running = {1'b1};}
+  endgroup
+
+  // A clear that reached the slave in the freeze is dropped, and one that
+  // is still waiting at PSEL is served after the reset.
+  bit freeze_dropped;
+  bit freeze_held;
+
+  covergroup cg_bank_clear_in_freeze @(posedge clk iff (frz === 1'b1));
+    cp_dropped: coverpoint freeze_dropped {bins dropped = {1'b1};}
+    cp_held: coverpoint freeze_held {bins held_off = {1'b1};}
+  endgroup
+
+  cg_pending_at_recovery  pending_cover = new;
+  cg_first_failure        first_cover = new;
+  cg_bank_clear_in_post   clear_post_cover = new;
+  cg_bank_clear_in_freeze clear_freeze_cover = new;
+
+  assign freeze_dropped = win0_wr === 1'b1 && win0_word == WORD_BANK_CLR && rb_wdata[3:0] == MB_KEY_START;
+  assign freeze_held = psel === 1'b1 && pwrite === 1'b1 && paddr == ADDR_BANK_CLR;
+
+  // ACCESS COUNT
+  covergroup cg_access_count @(posedge clk iff (flt_evt[MB_SRC_ACCESS] === 1'b1));
+    cp_count: coverpoint access_count {bins saturated = {8'hFF};}
+  endgroup
+
+  cg_access_count access_cover = new;
+
+  // STRAP POST AFTER A RECOVERY
+  bit recovered;
+
+  always @(posedge clk or negedge rst_ret_n) begin
+    if (!rst_ret_n) recovered <= 1'b0;
+    else if (recover === 1'b1) recovered <= 1'b1;
+  end
+
+  covergroup cg_strap_post @(posedge clk iff (strap_grant === 1'b1));
+    cp_recovered: coverpoint recovered {bins after_recovery = {1'b1};}
+  endgroup
+
+  cg_strap_post strap_cover = new;
+
+endmodule
+
+bind mb_top tb_cover u_tb_cover (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .rst_ret_n   (rst_ret_n),
+    .psel        (psel_i),
+    .pwrite      (pwrite_i),
+    .paddr       (paddr_i),
+    .frz         (u_reg.frz),
+    .win0_wr     (u_reg.win0_wr),
+    .win0_word   (u_reg.win0_word),
+    .rb_wdata    (u_reg.rb_wdata_q),
+    .bank_clr    (u_reg.bank_clr),
+    .post_busy   (u_reg.post_busy_i),
+    .flt_evt     (u_flt.flt_evt_i),
+    .w1c         (u_flt.w1c),
+    .busy_item   (u_flt.flt_item_i[8*MB_SRC_BUSY+:8]),
+    .access_count(u_flt.count_q[8*MB_SRC_ACCESS+:8]),
+    .recover     (u_reg.u_bank.recover),
+    .pend_valid  (u_reg.u_bank.pend_valid_q),
+    .first_set   (u_reg.u_bank.first_valid_d && !u_reg.u_bank.first_valid_q),
+    .first_stage (u_reg.u_bank.first_stage_d),
+    .strap_grant (u_seq.u_arb.strap_take && u_seq.u_arb.post_en_i)
+);
