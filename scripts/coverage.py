@@ -17,6 +17,18 @@ RUN_TIMEOUT_S = 3 * 3600
 
 
 # RUNS
+def read_groups(text, folder):
+    # Test name to group, from the TB_TEST lines of each group's dispatch files.
+    groups = {}
+    for item in text.split():
+        name, _, files = item.partition(":")
+        for file in files.split(","):
+            with open(os.path.join(folder, file), encoding="utf-8") as handle:
+                for test in re.findall(r"`TB_TEST\((\w+)\)", handle.read()):
+                    groups[test] = name
+    return groups
+
+
 def read_list(path, builds):
     runs = []
     with open(path, encoding="utf-8") as handle:
@@ -58,7 +70,7 @@ def read_units(text, builds):
 
 
 def run_one(run, out, python):
-    model = os.path.join(out, "obj", f"{run['top']}.b{run['build']}", "Vtb")
+    model = os.path.join(out, "obj", f"{run['model']}.b{run['build']}", "Vtb")
     data = os.path.join(out, "data", f"b{run['build']}", f"{run['tag']}.dat")
     scratch = os.path.join(out, "run", run["tag"])
     log = os.path.join(out, "log", f"{run['tag']}.log")
@@ -85,7 +97,16 @@ def run_one(run, out, python):
 
 def command_run(args):
     builds = args.builds.split()
-    runs = read_list(args.list, builds) + read_units(args.units, builds)
+    groups = read_groups(args.groups, os.path.dirname(args.list) or ".")
+    runs = read_list(args.list, builds)
+    for run in runs:
+        if run["name"] not in groups:
+            sys.exit(f"coverage: {run['name']} is in no group of the dispatch")
+        run["model"] = f"tb_top-{groups[run['name']]}"
+    units = read_units(args.units, builds)
+    for run in units:
+        run["model"] = run["top"]
+    runs += units
     if not runs:
         sys.exit("coverage: no run in the list")
     known = read_known(args.known)
@@ -362,6 +383,8 @@ def main():
     run.add_argument("--jobs", type=int, default=os.cpu_count())
     run.add_argument("--list", required=True, help="regression list, TEST BUILD SEED [PLUSARGS]")
     run.add_argument("--units", default="", help="unit runs, NAME:TOP:BUILD[:PLUSARGS,...]")
+    run.add_argument("--groups", default="", help="test groups of tb_top, NAME:DISPATCH,... "
+                     "with the dispatch files beside the list")
     run.add_argument("--known", help="known-failure list")
     run.add_argument("--builds", default="0 1")
     run.add_argument("--python", default="python3", help="interpreter for the tests' NumPy checks")

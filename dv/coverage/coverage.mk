@@ -10,13 +10,20 @@ VERILATOR ?= verilator
 VERILATOR_COVERAGE ?= verilator_coverage
 PYTHON ?= python3
 
-# One model per testbench and build, shared by all of its runs.
-COV_MODELS := $(foreach b,$(COV_BUILDS),tb_top.b$(b) tb_lbist.b$(b) tb_mbist.b$(b))
+# One model per testbench and build, shared by all of its runs. The top
+# testbench is split into groups of tests, each with the dispatch files
+# it takes its tests from, because one model of the whole library needs
+# over 20 GB in Verilator's scheduling stage.
+COV_GROUPS ?= core:tb_tests.svh,tb_tests_eng.svh,tb_tests_safety.svh,test_service.svh mem_clk:tb_tests_mem.svh,tb_tests_clk.svh \
+  lbist_post:tb_tests_lbist.svh,tb_tests_post.svh
+COV_GROUP_NAMES := $(foreach g,$(COV_GROUPS),$(firstword $(subst :, ,$(g))))
+COV_MODELS := $(foreach b,$(COV_BUILDS),$(foreach g,$(COV_GROUP_NAMES),tb_top-$(g).b$(b)) \
+  tb_lbist.b$(b) tb_mbist.b$(b))
 COV_BINARIES := $(foreach m,$(COV_MODELS),$(COV_DIR)/obj/$(m)/Vtb)
 COV_SOURCES := $(shell find rtl dv -type f -name '*.*v*' -o -type f -name '*.f' 2>/dev/null)
 
 COV_FILES_tb_top = -f rtl/mb_large.f -f dv/tb/tb.f -f dv/checkers/checkers.f \
-  +define+MB_TB_BUILD=$(1)
+  +define+MB_TB_BUILD=$(1) +define+MB_TB_GROUP +define+MB_TB_GROUP_$(2)
 COV_FILES_tb_lbist = -f dv/unit/lbist/files.f -GBUILD=$(1)
 COV_FILES_tb_mbist = -f dv/unit/mbist/files.f -GBUILD=$(1)
 
@@ -39,7 +46,7 @@ coverage:
 	@+$(MAKE) --no-print-directory -j$(COV_JOBS) coverage-models
 	@$(PYTHON) scripts/coverage.py run --out $(COV_DIR) --jobs $(COV_JOBS) \
 	  --list $(COV_TESTS) --known $(COV_KNOWN_FAIL) --builds "$(COV_BUILDS)" \
-	  --units "$(UNIT_RUNS)" --python $(PYTHON_RUN); status=$$?; \
+	  --units "$(UNIT_RUNS)" --groups "$(COV_GROUPS)" --python $(PYTHON_RUN); status=$$?; \
 	$(PYTHON) scripts/coverage.py report --out $(COV_DIR) --builds "$(COV_BUILDS)" \
 	  --exclude $(COV_EXCLUDE) --target $(COV_TARGET) --merge-tool $(VERILATOR_COVERAGE) --regions 20 \
 	  || status=1; \
@@ -47,15 +54,24 @@ coverage:
 
 coverage-models: $(COV_BINARIES)
 
+# The groups of one build are verilated one after the other, since each
+# peaks at about 7.5 GB. Compiles overlap the next verilation.
+$(foreach b,$(COV_BUILDS),$(foreach i,2 3 4 5 6 7 8 9,$(if $(word $(i),$(COV_GROUP_NAMES)),$(eval \
+  $(COV_DIR)/obj/tb_top-$(word $(i),$(COV_GROUP_NAMES)).b$(b)/Vtb.mk: | \
+  $(COV_DIR)/obj/tb_top-$(word $(word $(i),0 1 2 3 4 5 6 7 8),$(COV_GROUP_NAMES)).b$(b)/Vtb.mk))))
+
 # MODELS
+$(foreach m,$(COV_MODELS),$(eval COV_TOP_$(m) := $(firstword $(subst -, ,$(basename $(m))))) \
+  $(eval COV_GROUP_$(m) := $(word 2,$(subst -, ,$(basename $(m))))))
+
 # Verilation and the C++ compile are separate steps, so the compile jobs of
 # every model share this make's job slots.
 $(COV_DIR)/obj/%/Vtb.mk: $(COV_SOURCES) dv/coverage/coverage.mk
 	@mkdir -p $(COV_DIR)/log $(@D)
 	@echo "coverage: verilating $*"
 	@start=$$(date +%s); \
-	$(VERILATOR) $(COV_VFLAGS) --top-module $(basename $*) \
-	  $(call COV_FILES_$(basename $*),$(patsubst .b%,%,$(suffix $*))) \
+	$(VERILATOR) $(COV_VFLAGS) --top-module $(COV_TOP_$*) \
+	  $(call COV_FILES_$(COV_TOP_$*),$(patsubst .b%,%,$(suffix $*)),$(COV_GROUP_$*)) \
 	  -Mdir $(@D) > $(COV_DIR)/log/verilate.$*.log 2>&1 \
 	  || { cat $(COV_DIR)/log/verilate.$*.log; echo "coverage: $* does not verilate"; exit 1; }; \
 	echo "coverage: $* verilated in $$(( $$(date +%s) - start ))s"

@@ -4,6 +4,16 @@
 // The flag is set before the test's first timing control.
 `define TB_TEST(test) begin if (name == `"test`") begin found = 1'b1; test_``test(); end end
 
+// A coverage model holds one group of tests (+define+MB_TB_GROUP with one
+// of the MB_TB_GROUP_* defines), because Verilator needs more memory for
+// the whole library in one model than the build machine has. Without a
+// group every test is present.
+`ifndef MB_TB_GROUP
+`define MB_TB_GROUP_core
+`define MB_TB_GROUP_mem_clk
+`define MB_TB_GROUP_lbist_post
+`endif
+
 `include "test_apb.svh"
 `include "test_keys.svh"
 `include "test_flt.svh"
@@ -11,6 +21,7 @@
 `include "test_reset.svh"
 `include "test_post.svh"
 `include "test_random.svh"
+`include "test_cover.svh"
 `include "tb_tests_eng.svh"
 `include "tb_tests_mem.svh"
 `include "tb_tests_clk.svh"
@@ -23,6 +34,7 @@
 task automatic run_test(input string name);
   bit found;
   found = 1'b0;
+`ifdef MB_TB_GROUP_core
   fork
     `TB_TEST(smoke)
     `TB_TEST(apb_protocol)
@@ -39,14 +51,22 @@ task automatic run_test(input string name);
     `TB_TEST(post_skipped)
     `TB_TEST(post_missing)
     `TB_TEST(apb_random)
+    `TB_TEST(cover_mbist_regs)
+    `TB_TEST(cover_mbist_ucode)
+    `TB_TEST(cover_config_regs)
   join
   if (!found) run_test_eng(name, found);
-  if (!found) run_test_clk(name, found);
-  if (!found) run_test_mem(name, found);
-  if (!found) run_test_lbist(name, found);
-  if (!found) run_test_post(name, found);
   if (!found) run_test_safety(name, found);
   if (!found) run_test_service(name, found);
+`endif
+`ifdef MB_TB_GROUP_mem_clk
+  if (!found) run_test_clk(name, found);
+  if (!found) run_test_mem(name, found);
+`endif
+`ifdef MB_TB_GROUP_lbist_post
+  if (!found) run_test_lbist(name, found);
+  if (!found) run_test_post(name, found);
+`endif
   if (!found) begin
     $display("ERROR: unknown test %s", name);
     $display("TEST FAILED");
