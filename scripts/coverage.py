@@ -69,14 +69,14 @@ def read_units(text, builds):
     return runs
 
 
-def run_one(run, out, python):
+def run_one(run, out, python, rand_reset):
     model = os.path.join(out, "obj", f"{run['model']}.b{run['build']}", "Vtb")
     data = os.path.join(out, "data", f"b{run['build']}", f"{run['tag']}.dat")
     scratch = os.path.join(out, "run", run["tag"])
     log = os.path.join(out, "log", f"{run['tag']}.log")
     os.makedirs(scratch, exist_ok=True)
     command = [model, f"+TEST={run['name']}", f"+SEED={run['seed']}", f"+PYTHON={python}",
-               f"+OUTDIR={scratch}", f"+verilator+seed+{run['seed']}", "+verilator+rand+reset+2",
+               f"+OUTDIR={scratch}", f"+verilator+seed+{run['seed']}", f"+verilator+rand+reset+{rand_reset}",
                *run["extra"], f"+verilator+coverage+file+{data}"]
     start = time.monotonic()
     with open(log, "w", encoding="utf-8") as handle:
@@ -87,6 +87,9 @@ def run_one(run, out, python):
                                     timeout=RUN_TIMEOUT_S).returncode
         except subprocess.TimeoutExpired:
             status = "timeout"
+        except OSError as error:
+            handle.write(f"coverage: cannot start the model: {error}\n")
+            status = "no model"
     took = time.monotonic() - start
     with open(log, encoding="utf-8", errors="replace") as handle:
         passed = status == 0 and bool(run["pass"].search(handle.read()))
@@ -131,7 +134,7 @@ def command_run(args):
     times = {}
     start = time.monotonic()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run_one, run, args.out, args.python): run for run in order}
+        futures = {pool.submit(run_one, run, args.out, args.python, args.rand_reset): run for run in order}
         for future in concurrent.futures.as_completed(futures):
             run = futures[future]
             passed, took = future.result()
@@ -388,6 +391,8 @@ def main():
     run.add_argument("--known", help="known-failure list")
     run.add_argument("--builds", default="0 1")
     run.add_argument("--python", default="python3", help="interpreter for the tests' NumPy checks")
+    run.add_argument("--rand-reset", default="2", choices=("0", "1", "2"),
+                     help="initial state of the runs: 0 zeros, 1 ones, 2 random")
 
     report = commands.add_parser("report", help="merge the runs' data and check the targets")
     report.add_argument("--out", required=True)

@@ -6,6 +6,7 @@ COV_TARGET ?= 90
 COV_JOBS ?= $(shell nproc)
 COV_BUILDS ?= 0 1
 COV_OPT ?= -O1
+COV_RAND_RESET ?= 2
 VERILATOR ?= verilator
 VERILATOR_COVERAGE ?= verilator_coverage
 PYTHON ?= python3
@@ -46,7 +47,8 @@ coverage:
 	@+$(MAKE) --no-print-directory -j$(COV_JOBS) coverage-models
 	@$(PYTHON) scripts/coverage.py run --out $(COV_DIR) --jobs $(COV_JOBS) \
 	  --list $(COV_TESTS) --known $(COV_KNOWN_FAIL) --builds "$(COV_BUILDS)" \
-	  --units "$(UNIT_RUNS)" --groups "$(COV_GROUPS)" --python $(PYTHON_RUN); status=$$?; \
+	  --units "$(UNIT_RUNS)" --groups "$(COV_GROUPS)" --rand-reset $(COV_RAND_RESET) \
+	  --python $(PYTHON_RUN); status=$$?; \
 	$(PYTHON) scripts/coverage.py report --out $(COV_DIR) --builds "$(COV_BUILDS)" \
 	  --exclude $(COV_EXCLUDE) --target $(COV_TARGET) --merge-tool $(VERILATOR_COVERAGE) --regions 20 \
 	  || status=1; \
