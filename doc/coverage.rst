@@ -1,5 +1,240 @@
+Coverage
+========
+
+We measure two kinds of coverage. Line and branch coverage of the RTL
+comes from the regression in Verilator, and the test plan's cover points
+are counted in the same runs. Fault coverage of the reference circuit
+tells how well the logic self-test's patterns test a real datapath.
+
+Line and branch coverage of the RTL
+-----------------------------------
+
+``make coverage`` builds the testbenches in Verilator with line and
+branch coverage, runs the whole regression list of both builds and the
+unit runs of ``make unit``, merges the results and checks them. It fails
+when any run fails that is not a known failure, when lines or branches of
+``rtl/`` are below 90 %, when an exclusion matches nothing, or when a
+cover point of the test plan was never hit.
+
+How we build and run
+~~~~~~~~~~~~~~~~~~~~
+
+The unit testbenches (``tb_lbist`` and ``tb_mbist``) get one model per
+build. ``tb_top`` gets one model per build and group of tests, because
+Verilator needs over 20 GB for the whole test library in one model, most
+of it in its scheduling stage. The groups are ``core`` (the control-path,
+supply, image and coverage tests), ``mem_clk`` and ``lbist_post``, named
+by their dispatch files in ``COV_GROUPS``. Each group peaks at about
+7.5 GB. A model is shared by all runs of its group and build. The test is
+chosen by ``+TEST`` and the scan chains by ``+CHAIN_LEN`` and
+``+PLAIN_CHAINS``, so no run needs a model of its own.
+
+- Verilation and the C++ compile are separate make steps under one make
+  with ``nproc`` job slots, so the builds' models are built side by side
+  and their compile jobs share the slots. The groups of one build are
+  verilated one after the other to bound the memory.
+- Verilator splits its output into files of about 4,000 statements.
+  Each test is a fork branch of the dispatch, which Verilator turns into a
+  function of its own, so no single function dominates the compile.
+- Verilator's search for duplicate logic in its gate stage is off
+  (``-fno-dedup``). On the logic tests alone it took 945 s of a 1,139 s
+  verilation and merged nothing. Without it that verilation takes 47 s.
+- The C++ is compiled at ``-O1`` (``COV_OPT``), which measured fastest
+  overall (see below).
+- Runs go ``nproc`` at a time, the longest first by the times of the
+  previous run. Each starts from a random state
+  (``--x-initial unique`` with ``+verilator+rand+reset+2``), seeded by
+  the seed of its list line.
+- The testbench's own code carries no counters
+  (``dv/coverage/coverage.vlt``). The checkers keep their cover
+  properties.
+
+A line counts once however many instances or blocks cover it, and a
+branch is one arm of an ``if``, ``case`` or ``?:``, with the instances of
+a module folded together. Coverage data of a failed run is dropped.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage/exclusions.txt`` holds one exclusion per line, in the form
+``FILE:LINE[-LAST] KIND REASON`` with ``KIND`` one of ``line``,
+``branch`` or ``any``. Each names logic that no test can reach, with the
+reason. Where a figure is short we add tests, not exclusions.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points of the test plan are covergroups in
+``dv/coverage/tb_cover.sv``, bound into ``mb_top``. The report lists every
+bin by name with its hit count, read from the coverage data. The cover
+properties of the checkers are listed too, and one that is never hit is
+named but does not fail the run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Covergroup
+     - Bins
+   * - ``cg_w1c``
+     - A W1C of a fault status bit in the event cycle and one, two and
+       three cycles after
+   * - ``cg_reset_in_transfer``
+     - Warm and power-on reset in an APB write and in an APB read
+   * - ``cg_stop_key``
+     - Stop key values 0x0 to 0x9 and 0xB to 0xF on ``RUN_CTRL``
+   * - ``cg_refusal``
+     - Refused start of POST, LBIST, MBIST and the self-check
+   * - ``cg_pending_at_recovery``
+     - IMG result in the pending slot at a warm reset
+   * - ``cg_first_failure``
+     - ``FIRST`` naming IMG
+   * - ``cg_bank_clear_in_post``
+     - Bank clear while a POST runs
+   * - ``cg_bank_clear_in_freeze``
+     - Bank clear dropped in the freeze, and held off across the reset
+   * - ``cg_access_count``
+     - Access fault count saturated at 255
+   * - ``cg_strap_post``
+     - Strap POST after a recovery
+
+Figures
+~~~~~~~
+
+All times below were taken on the 8-core build machine while it was
+shared with seven other users (load average 20 to 31), so wall times are
+three to nine times the CPU times. CPU times compare better.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Step
+     - Wall
+     - CPU
+     - Peak memory
+   * - Old flow: one model of the large build, gate stage with its
+       search for duplicates, ``-O0``
+     - over 61 min, stopped in verilation
+     - over 19 min
+     - 1.1 GB
+   * - Logic tests alone, verilation with the search for duplicates
+     - 1,141 s
+     - 210 s
+     - 2.7 GB
+   * - Logic tests alone, verilation without it
+     - 47 s
+     - 35 s
+     - 2.7 GB
+   * - Whole library in one model, verilation without it
+     - stopped at 19 GB and growing
+     -
+     - over 19 GB
+   * - ``tb_top-core.b1``, verilation
+     - 205 s
+     -
+     - 7.5 GB
+   * - ``tb_top-lbist_post.b1``, verilation
+     - 176 s
+     - 64 s
+     - 4.5 GB
+   * - ``tb_top-core.b1``, C++ compile (205 files, 32 MB)
+     - 753 s
+     - 985 s
+     -
+   * - ``tb_top-mem_clk.b1``, C++ compile
+     - 259 s
+     - 955 s
+     -
+
+We compared optimization levels on ``tb_mbist`` of the small build
+(``COV_OPT``). ``-O1`` is the fastest overall for a single run, and the
+margin grows with every further run of the same model. On one 650 kB file
+of ``tb_top`` the compile took 12 s of CPU at ``-O0`` and 22 s at
+``-O1``, so a ``tb_top`` model costs roughly ten CPU minutes more at
+``-O1`` and gains it back within a few of its runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 25 25
+
+   * - Level
+     - Compile, CPU
+     - Run, CPU
+     - Sum
+   * - ``-O0``
+     - 65 s
+     - 27.0 s
+     - 92 s
+   * - ``-O1``
+     - 80 s
+     - 4.2 s
+     - 84 s
+   * - ``-O2``
+     - 101 s
+     - 4.1 s
+     - 105 s
+
+Results so far
+~~~~~~~~~~~~~~
+
+The figures below are intermediate. They cover the passing top-level runs
+of the small build (``tb_top``, build 1) and the unit runs of
+``tb_mbist`` in both builds and of ``tb_lbist`` in the small build,
+started from zeros (``COV_RAND_RESET=0``). The large build's top-level models could not be
+compiled in the time the shared machine gave, so ``mb_rts`` (large build
+only) is not in the figures yet, and the large build's line is the
+``tb_mbist`` run alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - Data
+     - Lines
+     - Branches
+     - Test-plan bins hit
+   * - Build 0 (``tb_mbist`` only)
+     - 263/270, 97.4 %
+     - 212/219, 96.8 %
+     - none sampled
+   * - Build 1
+     - 1,477/1,613, 91.6 %
+     - 1,083/1,177, 92.0 %
+     - 13/38
+   * - Merged
+     - 1,514/1,613, 93.9 %
+     - 1,105/1,177, 93.9 %
+     - 13/38
+
+Most test-plan bins are reached only by tests that run in the large build
+(``keys_stops``, ``flt_w1c``, ``bank_records``, ``reset_warm_key``,
+``apb_random``), which is why they are not hit yet. The largest regions
+still missed are the rail sorter ``mb_sup_sort16`` (the small build sorts
+four rails, so most of the 16-input network is idle), the pattern-source
+table and golden read-back paths of ``mb_pm``, the diagnostic and
+continue paths of ``mb_lbist``, and the arbiter's release paths in
+``mb_seq_arb`` (39 of 50 branches).
+
+From a random initial state (``COV_RAND_RESET=2``) three checkers fire
+at the first clock edges, before the resets have reached every flop:
+``err_in_power_on_reset`` of ``mb_top_chk``, ``a_no_check_outside_run``
+of ``mb_clk_chk`` and ``a_dirty_clears_on_restore`` of ``mb_col_chk``.
+Verilator sees no falling edge on a reset that starts low, so a flop
+with an asynchronous reset keeps its random value until its first clock
+edge. The Gray-counter checks no longer fire.
+
+Two tests that pass in the four-state simulator fail in Verilator in the
+small build, so their data is not counted. ``mem_warm_march`` (seed 2)
+reads 21 words of memory 3 that differ from its scoreboard after the warm
+reset, and ``lbist_late_ack`` (seed 1) ends its run with ``FAIL``, code
+0x42, where the model expects a pass.
+
+The 26 runs of the ``core`` group took 298 s on 8 jobs (856 s in sum),
+the 22 runs of ``mem_clk`` 579 s (3,414 s in sum, the longest 548 s).
+
 Fault coverage of the reference circuit
-=======================================
+---------------------------------------
 
 The reference circuit under test is a scan-wrapped 32-bit multiply-accumulate
 and CRC-32 datapath (``mb_cut_mac_crc``) with 216 scan flops. Operand and
@@ -12,7 +247,7 @@ datapath into the first chains of a domain and fills the remaining positions
 with shift flops that hold while scan-enable is low.
 
 How we measure
---------------
+~~~~~~~~~~~~~~
 
 We synthesize ``mb_cut_mac_crc`` with Yosys to two-input gates, multiplexers
 and flops, and load the netlist into kyupy. The chains are traced on the
@@ -46,7 +281,7 @@ The figures are printed by ``python3 dv/model/fault_coverage.py``, which takes
 about five minutes on one core. ``--patterns N`` runs a shorter check.
 
 Results
--------
+~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -80,7 +315,7 @@ remains inside the datapath. We have not sorted the 1,012 transition faults
 left inside it.
 
 Limits
-------
+~~~~~~
 
 - The figures come from the Yosys netlist of the datapath, not from the
   standard-cell netlist of the block.
