@@ -179,12 +179,13 @@ Results so far
 ~~~~~~~~~~~~~~
 
 The figures below are intermediate. They cover the passing top-level runs
-of the small build (``tb_top``, build 1) and the unit runs of
-``tb_mbist`` in both builds and of ``tb_lbist`` in the small build,
-started from zeros (``COV_RAND_RESET=0``). The large build's top-level models could not be
-compiled in the time the shared machine gave, so ``mb_rts`` (large build
-only) is not in the figures yet, and the large build's line is the
-``tb_mbist`` run alone.
+of the small build (``tb_top``, build 1, all three groups), the ``core``
+group of the large build, the unit runs of ``tb_mbist`` in both builds
+and of ``tb_lbist`` in the small build, all started from zeros
+(``COV_RAND_RESET=0``). The ``mem_clk`` and ``lbist_post`` models of the
+large build and its ``tb_lbist`` model could not be compiled in the time
+the shared machine gave, so ``mb_rts`` is measured by the ``core`` runs
+alone.
 
 .. list-table::
    :header-rows: 1
@@ -194,27 +195,29 @@ only) is not in the figures yet, and the large build's line is the
      - Lines
      - Branches
      - Test-plan bins hit
-   * - Build 0 (``tb_mbist`` only)
-     - 263/270, 97.4 %
-     - 212/219, 96.8 %
-     - none sampled
+   * - Build 0 (``core`` and ``tb_mbist``)
+     - 1,466/1,712, 85.6 %
+     - 1,073/1,280, 83.8 %
+     -
    * - Build 1
-     - 1,477/1,613, 91.6 %
-     - 1,083/1,177, 92.0 %
-     - 13/38
+     - 1,478/1,613, 91.6 %
+     - 1,085/1,177, 92.2 %
+     -
    * - Merged
-     - 1,514/1,613, 93.9 %
-     - 1,105/1,177, 93.9 %
-     - 13/38
+     - 1,588/1,712, 92.8 %
+     - 1,176/1,280, 91.9 %
+     - 37/38
 
-Most test-plan bins are reached only by tests that run in the large build
-(``keys_stops``, ``flt_w1c``, ``bank_records``, ``reset_warm_key``,
-``apb_random``), which is why they are not hit yet. The largest regions
-still missed are the rail sorter ``mb_sup_sort16`` (the small build sorts
-four rails, so most of the 16-input network is idle), the pattern-source
-table and golden read-back paths of ``mb_pm``, the diagnostic and
-continue paths of ``mb_lbist``, and the arbiter's release paths in
-``mb_seq_arb`` (39 of 50 branches).
+The one bin never hit is ``cg_w1c.cp_gap.same_cycle``: a W1C in the
+cycle of the event itself. ``flt_w1c`` sweeps the clear across the event
+and finds the cycle in which the clear and the event meet by the
+``FIRST_TIME`` stamp, so the covergroup and the test may disagree by one
+cycle on which cycle is the event's. The largest regions still missed
+are the scheduler ``mb_rts`` (73.7 % of lines, 55.3 % of branches, its
+own tests not yet run in Verilator), the rail sorter ``mb_sup_sort16``
+(29.7 %, of which the small build uses a quarter), the pattern-source
+tables of ``mb_pm`` (67.2 %) and the diagnostic and continue paths of
+``mb_lbist``.
 
 From a random initial state (``COV_RAND_RESET=2``) three checkers fire
 at the first clock edges, before the resets have reached every flop:
@@ -230,8 +233,11 @@ reads 21 words of memory 3 that differ from its scoreboard after the warm
 reset, and ``lbist_late_ack`` (seed 1) ends its run with ``FAIL``, code
 0x42, where the model expects a pass.
 
-The 26 runs of the ``core`` group took 298 s on 8 jobs (856 s in sum),
-the 22 runs of ``mem_clk`` 579 s (3,414 s in sum, the longest 548 s).
+In the small build the 26 runs of ``core`` took 298 s on 8 jobs (856 s
+in sum), the 22 runs of ``mem_clk`` 579 s (3,414 s in sum) and the 21
+runs of ``lbist_post`` 610 s (2,544 s in sum, the longest ``lbist_post``
+on 200-flop chains at 604 s). The 35 runs of ``core`` in the large build
+took 90 s (311 s in sum) once the machine was quieter.
 
 Fault coverage of the reference circuit
 ---------------------------------------
