@@ -180,12 +180,11 @@ Results so far
 
 The figures below are intermediate. They cover the passing top-level runs
 of the small build (``tb_top``, build 1, all three groups), the ``core``
-group of the large build, the unit runs of ``tb_mbist`` in both builds
-and of ``tb_lbist`` in the small build, all started from zeros
-(``COV_RAND_RESET=0``). The ``mem_clk`` and ``lbist_post`` models of the
-large build and its ``tb_lbist`` model could not be compiled in the time
-the shared machine gave, so ``mb_rts`` is measured by the ``core`` runs
-alone.
+and ``mem_clk`` groups of the large build, the unit runs of ``tb_mbist``
+in both builds and of ``tb_lbist`` in the small build, all started from
+zeros (``COV_RAND_RESET=0``). The large build's ``lbist_post`` model and
+its ``tb_lbist`` model could not be compiled in the time the shared
+machine gave.
 
 .. list-table::
    :header-rows: 1
@@ -195,17 +194,17 @@ alone.
      - Lines
      - Branches
      - Test-plan bins hit
-   * - Build 0 (``core`` and ``tb_mbist``)
-     - 1,466/1,712, 85.6 %
-     - 1,073/1,280, 83.8 %
+   * - Build 0 (``core``, ``mem_clk``, ``tb_mbist``)
+     - 1,566/1,712, 91.5 %
+     - 1,165/1,280, 91.0 %
      -
    * - Build 1
      - 1,478/1,613, 91.6 %
      - 1,085/1,177, 92.2 %
      -
    * - Merged
-     - 1,588/1,712, 92.8 %
-     - 1,176/1,280, 91.9 %
+     - 1,618/1,712, 94.5 %
+     - 1,220/1,280, 95.3 %
      - 37/38
 
 The one bin never hit is ``cg_w1c.cp_gap.same_cycle``: a W1C in the
@@ -213,11 +212,10 @@ cycle of the event itself. ``flt_w1c`` sweeps the clear across the event
 and finds the cycle in which the clear and the event meet by the
 ``FIRST_TIME`` stamp, so the covergroup and the test may disagree by one
 cycle on which cycle is the event's. The largest regions still missed
-are the scheduler ``mb_rts`` (73.7 % of lines, 55.3 % of branches, its
-own tests not yet run in Verilator), the rail sorter ``mb_sup_sort16``
-(29.7 %, of which the small build uses a quarter), the pattern-source
-tables of ``mb_pm`` (67.2 %) and the diagnostic and continue paths of
-``mb_lbist``.
+are the rail sorter ``mb_sup_sort16`` (29.7 % of lines in both builds),
+the pattern-source tables of ``mb_pm`` (67.2 %, its golden read-back
+paths), the diagnostic and continue paths of ``mb_lbist`` and a few
+branches of the scheduler ``mb_rts`` (88.3 % of branches).
 
 From a random initial state (``COV_RAND_RESET=2``) three checkers fire
 at the first clock edges, before the resets have reached every flop:
@@ -227,17 +225,22 @@ Verilator sees no falling edge on a reset that starts low, so a flop
 with an asynchronous reset keeps its random value until its first clock
 edge. The Gray-counter checks no longer fire.
 
-Two tests that pass in the four-state simulator fail in Verilator in the
-small build, so their data is not counted. ``mem_warm_march`` (seed 2)
-reads 21 words of memory 3 that differ from its scoreboard after the warm
-reset, and ``lbist_late_ack`` (seed 1) ends its run with ``FAIL``, code
-0x42, where the model expects a pass.
+Some tests that pass in the four-state simulator fail in Verilator, so
+their data is not counted. ``mem_warm_march`` (both builds) and
+``rts_supply`` (large build) read memory words that differ from their
+scoreboards after a warm reset or a slice, ``lbist_late_ack`` (small
+build) ends its run with ``FAIL``, code 0x42, where the model expects a
+pass, and ``rts_rotation`` (large build) stops on Verilator's
+``DIDNOTCONVERGE`` in the active region.
 
 In the small build the 26 runs of ``core`` took 298 s on 8 jobs (856 s
 in sum), the 22 runs of ``mem_clk`` 579 s (3,414 s in sum) and the 21
 runs of ``lbist_post`` 610 s (2,544 s in sum, the longest ``lbist_post``
 on 200-flop chains at 604 s). The 35 runs of ``core`` in the large build
-took 90 s (311 s in sum) once the machine was quieter.
+took 90 s (311 s in sum) once the machine was quieter, when
+``tb_top-mem_clk.b0`` verilated in 136 s and compiled in 293 s. Each
+compile ends on one large file of static initialization that takes
+several minutes alone at ``-O1``.
 
 Fault coverage of the reference circuit
 ---------------------------------------
