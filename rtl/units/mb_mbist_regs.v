@@ -58,6 +58,7 @@ module mb_mbist_regs #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer BITS_W = 96;
+  localparam [UC_W-1:0] UC_FIELDS = 18'h37FFF;  // bit 15 is not a field
 
   // REGISTER OFFSETS (word index)
   localparam [9:0] REG_CTRL = 10'h000;
@@ -149,7 +150,7 @@ module mb_mbist_regs #(
         default: begin
           for (e = 0; e < NUC; e = e + 1) begin
             if (wr_word == REG_UCODE + e[9:0]) begin
-              ucode_q[e*UC_W+:UC_W] <= rb_wdata_i[UC_W-1:0];
+              ucode_q[e*UC_W+:UC_W] <= rb_wdata_i[UC_W-1:0] & UC_FIELDS;
             end
           end
         end
