@@ -217,13 +217,36 @@ the pattern-source tables of ``mb_pm`` (67.2 %, its golden read-back
 paths), the diagnostic and continue paths of ``mb_lbist`` and a few
 branches of the scheduler ``mb_rts`` (88.3 % of branches).
 
-From a random initial state (``COV_RAND_RESET=2``) three checkers fire
-at the first clock edges, before the resets have reached every flop:
+From a random initial state (``COV_RAND_RESET=2``) three checkers used
+to fire at the first clock edges on some seeds:
 ``err_in_power_on_reset`` of ``mb_top_chk``, ``a_no_check_outside_run``
 of ``mb_clk_chk`` and ``a_dirty_clears_on_restore`` of ``mb_col_chk``.
 Verilator sees no falling edge on a reset that starts low, so a flop
-with an asynchronous reset keeps its random value until its first clock
-edge. The Gray-counter checks no longer fire.
+with an asynchronous reset kept its random value until its first clock
+edge, which a level-sensitive reset in silicon would not allow. We fixed
+this in the testbench and the checkers, not in the RTL:
+
+- ``tb_top`` declares ``rst_n`` and ``rst_ret_n`` with an initial value
+  of 1, so their drop to 0 at time 0 is a falling edge in both
+  simulators. The four-state simulator's logs of ``smoke``, ``xstart``,
+  ``reset_*`` and ``bank_*`` are unchanged by it.
+- A reset derived from these two can still start low with no falling
+  edge. This happens at the output of a synchronizer whose flops start at
+  0, and at the AND of both resets that feeds the ``clk_ref``
+  synchronizer. The flops behind such a reset keep their random values
+  until the first clock edge in reset, so two checkers now start only once
+  their reset has been seen low, as the Gray-counter checks do. The
+  power-on check of ``err_n_o`` starts one ``clk`` edge after the
+  synchronized retention reset was low, and the ``clk_ref`` checks of
+  ``mb_clk_chk`` (among them ``a_fallback_low_only_mon``, which fired on
+  the same edge once the others were gone) start once the synchronized
+  reference reset was low. In the four-state simulator both flags are set
+  by the falling edge at time 0.
+- ``a_dirty_clears_on_restore`` needed no change of its own, because the
+  synchronizer of its reset is driven by ``rst_ret_n`` directly.
+
+With both changes no checker fires in seeds 1 to 6 of ``smoke`` and
+``xstart`` on the ``core`` model of build 1 started from random values.
 
 Some tests that pass in the four-state simulator fail in Verilator, so
 their data is not counted. ``mem_warm_march`` (both builds) and

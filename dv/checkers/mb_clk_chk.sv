@@ -61,8 +61,23 @@ module mb_clk_chk #(
   assert property (@(posedge clk) disable iff (!rst_clk_n) flt_evt_o[2] |-> flt_cause_o[2]);
 
   // CORE INVARIANTS
+  // The reference reset is synchronized from the AND of both resets. In a
+  // two-state simulator that AND can start low with no falling edge, and
+  // then the synchronizer and the core flops keep their random values until
+  // the first clk_ref edge. The core checks start once the synchronized
+  // reset has been seen low. The flag has a declared initial value because
+  // a random start must not set it.
+  bit   ref_reset_seen = 1'b0;
+  logic ref_in_reset;
+
+  always @(posedge clk_ref or negedge rst_ref_n) begin
+    if (!rst_ref_n) ref_reset_seen <= 1'b1;
+  end
+
+  assign ref_in_reset = !rst_ref_n || !ref_reset_seen;
+
   a_fatal_follows_fail :
-  assert property (@(posedge clk_ref) disable iff (!rst_ref_n)
+  assert property (@(posedge clk_ref) disable iff (ref_in_reset)
       (mon_is_fail != '0) |=> clk_fatal_ref_o);
 
   a_fatal_only_after_fail :
@@ -72,22 +87,22 @@ module mb_clk_chk #(
   ));
 
   a_fallback_on_fail :
-  assert property (@(posedge clk_ref) disable iff (!rst_ref_n) src_fail |=> fallback_req_o);
+  assert property (@(posedge clk_ref) disable iff (ref_in_reset) src_fail |=> fallback_req_o);
 
   a_fallback_sticky :
-  assert property (@(posedge clk_ref) disable iff (!rst_ref_n) sticky |=> fallback_req_o);
+  assert property (@(posedge clk_ref) disable iff (ref_in_reset) sticky |=> fallback_req_o);
 
   a_fallback_low_only_mon :
-  assert property (@(posedge clk_ref) disable iff (!rst_ref_n) !fallback_req_o |-> $past(
+  assert property (@(posedge clk_ref) disable iff (ref_in_reset) !fallback_req_o |-> $past(
       src_mon && !sticky
   ));
 
   a_no_check_outside_run :
-  assert property (@(posedge clk_ref) disable iff (!rst_ref_n)
+  assert property (@(posedge clk_ref) disable iff (ref_in_reset)
       (core_run_q != RUN_ACTIVE) |-> (mon_is_busy == '0));
 
   a_no_commit_in_run :
-  assert property (@(posedge clk_ref) disable iff (!rst_ref_n)
+  assert property (@(posedge clk_ref) disable iff (ref_in_reset)
       core_commit |-> (core_run_q != RUN_VALID) && (core_run_q != RUN_ACTIVE));
 
   // COVERAGE

@@ -1,6 +1,7 @@
 module mb_top_chk (
     input logic        clk,
     input logic        rst_ret_n,
+    input logic        rst_ret_clk_n,
     input logic        rst_clk_n,
     input logic        psel,
     input logic        pwrite,
@@ -57,8 +58,19 @@ module mb_top_chk (
   end
 
   // SAFETY OUTPUTS
+  // The error flop is reset by the synchronized retention reset. A two-state
+  // simulator that starts that reset low sees no falling edge, and the flop
+  // keeps its random value until the first clock edge in reset, so the check
+  // starts one edge after the flop's reset has been seen low. The flag has a
+  // declared initial value because a random start must not set it.
+  bit err_reset_seen = 1'b0;
+
+  always @(posedge clk or negedge rst_ret_clk_n) begin
+    if (!rst_ret_clk_n) err_reset_seen <= 1'b1;
+  end
+
   err_in_power_on_reset :
-  assert property (@(posedge clk) !rst_ret_n |-> !err_n)
+  assert property (@(posedge clk) disable iff (!err_reset_seen) !rst_ret_n |-> !err_n)
   else $error("err_n_o high during power-on reset");
 
   err_after_fatal :
@@ -80,24 +92,25 @@ module mb_top_chk (
 endmodule
 
 bind mb_top mb_top_chk u_top_chk (
-    .clk         (clk),
-    .rst_ret_n   (rst_ret_n),
-    .rst_clk_n   (rst_clk_n),
-    .psel        (psel_i),
-    .pwrite      (pwrite_i),
-    .pprot       (pprot_i),
-    .rb_sel      (rb_sel),
-    .rb_wr       (rb_wr),
-    .run_req     (run_req),
-    .chk_req     (chk_req),
-    .eng_start   (eng_start),
-    .eng_mode    (eng_mode),
-    .flt_evt     (flt_evt),
-    .post_done   (post_done_o),
-    .post_pass   (post_pass_o),
-    .clk_degraded(clk_degraded_o),
-    .pready      (pready_o),
-    .pslverr     (pslverr_o),
-    .err_n       (err_n_o),
-    .irq         (irq_o)
+    .clk          (clk),
+    .rst_ret_n    (rst_ret_n),
+    .rst_ret_clk_n(rst_ret_clk_n),
+    .rst_clk_n    (rst_clk_n),
+    .psel         (psel_i),
+    .pwrite       (pwrite_i),
+    .pprot        (pprot_i),
+    .rb_sel       (rb_sel),
+    .rb_wr        (rb_wr),
+    .run_req      (run_req),
+    .chk_req      (chk_req),
+    .eng_start    (eng_start),
+    .eng_mode     (eng_mode),
+    .flt_evt      (flt_evt),
+    .post_done    (post_done_o),
+    .post_pass    (post_pass_o),
+    .clk_degraded (clk_degraded_o),
+    .pready       (pready_o),
+    .pslverr      (pslverr_o),
+    .err_n        (err_n_o),
+    .irq          (irq_o)
 );

@@ -61,8 +61,10 @@ module tb_top;
   assign clk = clk_stopped ? 1'b0 : (clk_sel_osc ? clk_osc : clk_pll);
 
   // RESETS
-  logic rst_n;
-  logic rst_ret_n;
+  // Both resets start high, so the drop to zero at time 0 is a falling edge
+  // in a two-state simulator too and every asynchronous reset flop sees it.
+  logic rst_n = 1'b1;
+  logic rst_ret_n = 1'b1;
   logic post_en;
 
   // CYCLE COUNT AND WATCHDOG
