@@ -207,11 +207,15 @@ machine gave.
      - 1,220/1,280, 95.3 %
      - 37/38
 
-The one bin never hit is ``cg_w1c.cp_gap.same_cycle``: a W1C in the
-cycle of the event itself. ``flt_w1c`` sweeps the clear across the event
-and finds the cycle in which the clear and the event meet by the
-``FIRST_TIME`` stamp, so the covergroup and the test may disagree by one
-cycle on which cycle is the event's. The largest regions still missed
+The one bin never hit in these runs was ``cg_w1c.cp_gap.same_cycle``, a
+W1C in the cycle of the event itself. Neither the covergroup nor
+``flt_w1c`` was off by one cycle. The test's first sweep step writes the
+clear in the cycle of the first BUSY event of the run, and both
+simulators show the W1C strobe and the event at the same edge, where the
+register keeps the bit as ``doc/regs_flt.rst`` requires. The covergroup
+skipped every W1C of a source that had no earlier event, this one
+included. It now counts a W1C in the event cycle without an earlier
+event, and ``flt_w1c`` hits the bin. The largest regions still missed
 are the rail sorter ``mb_sup_sort16`` (29.7 % of lines in both builds),
 the pattern-source tables of ``mb_pm`` (67.2 %, its golden read-back
 paths), the diagnostic and continue paths of ``mb_lbist`` and a few

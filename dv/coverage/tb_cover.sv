@@ -46,10 +46,12 @@ module tb_cover (
 
   cg_w1c w1c_cover = new;
 
+  // A clear in the cycle of the source's first event has no earlier event
+  // to measure from, and is still counted as a clear in the event cycle.
   always @(posedge clk) begin
     cycle <= cycle + 1;
     for (int s = 0; s < MB_NUM_SRC; s++) begin
-      if (w1c[s] === 1'b1 && last_event[s] != 0) begin
+      if (w1c[s] === 1'b1 && (flt_evt[s] === 1'b1 || last_event[s] != 0)) begin
         w1c_gap = flt_evt[s] === 1'b1 ? 0 : cycle - last_event[s];
         w1c_cover.sample();
       end
