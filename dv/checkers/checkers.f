@@ -12,3 +12,4 @@ dv/checkers/mb_rts_chk.sv
 dv/checkers/tb_mem_inv_chk.sv
 dv/checkers/tb_lbist_inv_chk.sv
 dv/checkers/tb_iso_order_chk.sv
+dv/coverage/tb_cover.sv

@@ -13,4 +13,3 @@ dv/cut/mb_cut_mac_crc.v
 dv/cut/mb_cut_domain.v
 dv/tb/tb_scan_domain.sv
 dv/tb/tb_top.sv
-dv/coverage/tb_cover.sv
