@@ -24,9 +24,12 @@ logic [63:0] mem_sb[MB_NMEM][4096];  // functional view of every memory
 // MACRO MODEL COMMANDS
 // Each memory's model sits in its own generate scope, so commands with a
 // memory number are carried out there and the caller waits for the answer.
+// Whole-macro contents travel in one command each way (mem_load, mem_view),
+// because Verilator counts every answer within one time step towards its
+// convergence limit.
 typedef enum int {
   MEM_CMD_FILL,
-  MEM_CMD_POKE,
+  MEM_CMD_LOAD,
   MEM_CMD_COPY,
   MEM_CMD_FAULT,
   MEM_CMD_CLEAR_FAULTS,
@@ -41,13 +44,17 @@ mb_tlm_pkg::mem_fault_t       mem_cmd_fault;
 int unsigned                  mem_cmd_requests;
 int unsigned                  mem_cmd_answers;
 logic        [          63:0] mem_view         [4096];  // contents copied by MEM_CMD_COPY
+logic        [          63:0] mem_load         [4096];  // contents written by MEM_CMD_LOAD
 
+// Serve only a request still outstanding. Verilator runs each of these
+// blocks once at time zero, and memory 0 would otherwise answer a request
+// that was never made, so the first real command would return unserved.
 for (genvar m = 0; m < MB_NMEM; m++) begin : g_mem_cmd
   always @(mem_cmd_requests) begin
-    if (mem_cmd_mem == m) begin
+    if (mem_cmd_mem == m && mem_cmd_answers != mem_cmd_requests) begin
       case (mem_cmd_op)
         MEM_CMD_FILL: g_mem[m].sram.fill(mem_cmd_data);
-        MEM_CMD_POKE: g_mem[m].sram.poke(mem_cmd_addr, mem_cmd_data);
+        MEM_CMD_LOAD: foreach (mem_load[a]) g_mem[m].sram.poke(a, mem_load[a]);
         MEM_CMD_COPY: foreach (mem_view[a]) mem_view[a] = g_mem[m].sram.peek(a);
         MEM_CMD_FLIP: begin
           logic [63:0] word;
@@ -101,10 +108,11 @@ task automatic mem_fill_random(input int m);
   for (int a = 0; a < 4096; a++) begin
     logic [63:0] word;
     word = {$urandom, $urandom};
-    mem_command(MEM_CMD_POKE, m, a, word);
+    mem_load[a] = word;
     mem_model.words[m][a] = word;
     mem_sb[m][a] = word;
   end
+  mem_command(MEM_CMD_LOAD, m);
 endtask
 
 task automatic mem_add_fault(input int m, input mb_tlm_pkg::mem_fault_t fault);
