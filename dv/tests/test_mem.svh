@@ -20,6 +20,20 @@ localparam int MEM_POLL_CYCLES = 256;
 
 mb_tlm_pkg::mb_tlm_mem mem_model;
 logic [63:0] mem_sb[MB_NMEM][4096];  // functional view of every memory
+bit   [63:0] mem_sb_known[MB_NMEM][4096];  // bits of mem_sb that are checked
+
+// SCOREBOARD
+// Unknown bits are kept in a mask of their own rather than as X, so the
+// two-state Verilator model checks exactly the bits the four-state simulator
+// does. A bit that is X in the source is left unknown.
+function automatic void mem_sb_set(input int m, input int a, input logic [63:0] word);
+  mem_sb[m][a] = word;
+  mem_sb_known[m][a] = ~(word ^ word);
+endfunction
+
+function automatic void mem_sb_forget(input int m);
+  for (int a = 0; a < 4096; a++) mem_sb_known[m][a] = '0;
+endfunction
 
 // MACRO MODEL COMMANDS
 // Each memory's model sits in its own generate scope, so commands with a
@@ -100,7 +114,7 @@ endtask
 task automatic mem_fill(input int m, input logic [63:0] data);
   mem_command(MEM_CMD_FILL, m, 0, data);
   mem_model.fill(m, data);
-  for (int a = 0; a < 4096; a++) mem_sb[m][a] = data;
+  for (int a = 0; a < 4096; a++) mem_sb_set(m, a, data);
 endtask
 
 // mem_fill_random(m): random words, so that restored contents are visible
@@ -110,7 +124,7 @@ task automatic mem_fill_random(input int m);
     word = {$urandom, $urandom};
     mem_load[a] = word;
     mem_model.words[m][a] = word;
-    mem_sb[m][a] = word;
+    mem_sb_set(m, a, word);
   end
   mem_command(MEM_CMD_LOAD, m);
 endtask
@@ -119,7 +133,10 @@ task automatic mem_add_fault(input int m, input mb_tlm_pkg::mem_fault_t fault);
   mem_cmd_fault = fault;
   mem_command(MEM_CMD_FAULT, m);
   mem_model.add_fault(m, fault);
-  if (fault.kind == mb_tlm_pkg::MEM_FAULT_STUCK) mem_sb[m][fault.addr][fault.bit_index] = fault.value;
+  if (fault.kind == mb_tlm_pkg::MEM_FAULT_STUCK) begin
+    mem_sb[m][fault.addr][fault.bit_index] = fault.value;
+    mem_sb_known[m][fault.addr][fault.bit_index] = 1'b1;
+  end
 endtask
 
 task automatic mem_stuck(input int m, input int a, input int b, input bit value);
@@ -137,11 +154,11 @@ task automatic mem_compare_macro(input int m, input string what);
   mem_command(MEM_CMD_COPY, m);
   wrong = 0;
   foreach (mem_view[a]) begin
-    if (!$isunknown(mem_sb[m][a]) && mem_view[a] !== mem_sb[m][a]) begin
+    if (((mem_view[a] ^ mem_sb[m][a]) & mem_sb_known[m][a]) !== 64'd0) begin
       wrong++;
       if (wrong <= 4) begin
-        fail($sformatf("%s: memory %0d word 0x%03h is %h, scoreboard %h", what, m, a, mem_view[a],
-                       mem_sb[m][a]));
+        fail($sformatf("%s: memory %0d word 0x%03h is %h, scoreboard %h in bits %h", what, m, a,
+                       mem_view[a], mem_sb[m][a], mem_sb_known[m][a]));
       end
     end
   end
@@ -160,6 +177,7 @@ typedef struct {
 
 typedef struct {
   logic [63:0]     expected;
+  bit [63:0]       known;
   longint unsigned accepted;
   logic [11:0]     addr;
 } mem_fn_read_t;
@@ -195,7 +213,7 @@ longint unsigned mem_fn_valid_since[MB_NMEM];
 
 function automatic void mem_sb_settle(input int m);
   if (!mem_overwritten[m]) return;
-  for (int a = 0; a < 4096; a++) mem_sb[m][a] = mem_model.words[m][a];
+  for (int a = 0; a < 4096; a++) mem_sb_set(m, a, mem_model.words[m][a]);
   mem_overwritten[m] = 1'b0;
 endfunction
 
@@ -227,10 +245,10 @@ always @(posedge clk) begin
           fail($sformatf("memory %0d: read of 0x%03h accepted in %0d answered in %0d", m,
                          read.addr, read.accepted, cycle));
         end
-        if (!$isunknown(read.expected) && fn_rdata[64*m+:64] !== read.expected) begin
+        if (((fn_rdata[64*m+:64] ^ read.expected) & read.known) !== 64'd0) begin
           mem_fn_errors++;
-          fail($sformatf("memory %0d: read of 0x%03h returned %h, scoreboard %h", m, read.addr,
-                         fn_rdata[64*m+:64], read.expected));
+          fail($sformatf("memory %0d: read of 0x%03h returned %h, scoreboard %h in bits %h", m,
+                         read.addr, fn_rdata[64*m+:64], read.expected, read.known));
         end
       end
     end
@@ -246,8 +264,10 @@ always @(posedge clk) begin
       mem_sb_settle(m);
       if (req.we) begin
         mem_sb[m][req.addr] = (mem_sb[m][req.addr] & ~req.mask) | (req.data & req.mask);
+        mem_sb_known[m][req.addr] |= req.mask;
       end else begin
-        mem_fn_reads[m].push_back('{mem_sb[m][req.addr], cycle, req.addr});
+        mem_fn_reads[m].push_back('{mem_sb[m][req.addr], mem_sb_known[m][req.addr], cycle,
+                                    req.addr});
       end
       if (mem_fn_queue[m].size() != 0) mem_fn_gap[m] = mem_fn_queue[m][0].gap;
     end
@@ -763,8 +783,8 @@ task automatic test_mem_warm_march();
   tlm.post();
   tlm.interrupt(MB_STG_MEM, 1'b1);
   warm_reset(6, 0);
-  for (int a = 0; a < 4096; a++) mem_sb[m][a] = 'x;
-  for (int a = 0; a < 4096; a++) mem_sb[0][a] = 'x;
+  mem_sb_forget(m);
+  mem_sb_forget(0);
   mem_overwritten[m] = 1'b0;
   mem_overwritten[0] = 1'b0;
   mem_destructive[m] = 1'b0;
