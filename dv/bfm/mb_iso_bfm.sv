@@ -10,6 +10,7 @@ module mb_iso_bfm (
   // SETTINGS
   int unsigned ack_delay = 2;  // cycles from a request edge to the matching acknowledge edge
   bit          never_ack;  // acknowledge never rises
+  bit          forced;  // acknowledge held high at the port, unseen by the exit rule
   int unsigned late_delay;  // nonzero: rise this many cycles after every request rise, withdrawn or not
 
   // FIGURES
@@ -27,6 +28,14 @@ module mb_iso_bfm (
     never_ack = on;
   endtask
 
+  // set_forced(on): the port shows a high acknowledge at once, whatever the
+  // responder does. Tests use this instead of a force on the port net, since
+  // in Verilator that net is the responder's own output variable, which keeps
+  // the forced value after the release until it is next assigned.
+  task automatic set_forced(input bit on);
+    forced = on;
+  endtask
+
   // set_late(cycles): the acknowledge of every request comes after this many
   // cycles even when the request has been withdrawn meanwhile, and falls
   // ack_delay cycles after the request is low; 0 returns to the normal mode
@@ -34,6 +43,7 @@ module mb_iso_bfm (
     late_delay = cycles;
   endtask
 
+  logic        ack_q;
   logic        req_q;
   int unsigned count_q;
   logic        pending_q;
@@ -43,9 +53,11 @@ module mb_iso_bfm (
   bit          late_armed;
   int unsigned fall_count;
 
+  assign iso_ack = ack_q || forced;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      iso_ack   <= 1'b0;
+      ack_q     <= 1'b0;
       req_q     <= 1'b0;
       count_q   <= 0;
       pending_q <= 1'b0;
@@ -62,13 +74,13 @@ module mb_iso_bfm (
           if (late_count <= 1) begin
             late_armed = 1'b0;
             fall_count = ack_delay;
-            if (!never_ack) iso_ack <= 1'b1;
+            if (!never_ack) ack_q <= 1'b1;
           end else begin
             late_count--;
           end
         end
-        if (!late_armed && iso_ack === 1'b1 && iso_req !== 1'b1) begin
-          if (fall_count <= 1) iso_ack <= 1'b0;
+        if (!late_armed && ack_q === 1'b1 && iso_req !== 1'b1) begin
+          if (fall_count <= 1) ack_q <= 1'b0;
           else fall_count--;
         end else if (iso_req === 1'b1) begin
           fall_count = ack_delay;
@@ -81,28 +93,28 @@ module mb_iso_bfm (
       end else if (pending_q) begin
         if (count_q <= 1) begin
           pending_q <= 1'b0;
-          iso_ack   <= (iso_req === 1'b1) && !never_ack;
+          ack_q     <= (iso_req === 1'b1) && !never_ack;
         end else begin
           count_q <= count_q - 1;
         end
       end
       if (late_delay == 0 && ack_delay == 0 && iso_req !== req_q) begin
         pending_q <= 1'b0;
-        iso_ack   <= (iso_req === 1'b1) && !never_ack;
+        ack_q     <= (iso_req === 1'b1) && !never_ack;
       end
 
       // isolation exit rule: the domain leaves isolation when both request and
       // acknowledge are low; once its outputs were clamped for a test it must have
       // seen a domain reset by then, while a request withdrawn earlier owes none
-      iso_q <= iso_req === 1'b1 || iso_ack === 1'b1;
-      if ((iso_req === 1'b1 || iso_ack === 1'b1) && !iso_q) begin
+      iso_q <= iso_req === 1'b1 || ack_q === 1'b1;
+      if ((iso_req === 1'b1 || ack_q === 1'b1) && !iso_q) begin
         requests++;
         reset_cycles = 0;
         acked = 1'b0;
       end
       if (clamp === 1'b1) acked = 1'b1;
-      if ((iso_req === 1'b1 || iso_ack === 1'b1) && dom_rst_n === 1'b0) reset_cycles++;
-      if (iso_req !== 1'b1 && iso_ack !== 1'b1 && iso_q) begin
+      if ((iso_req === 1'b1 || ack_q === 1'b1) && dom_rst_n === 1'b0) reset_cycles++;
+      if (iso_req !== 1'b1 && ack_q !== 1'b1 && iso_q) begin
         releases++;
         if (acked && reset_cycles == 0) begin
           violations++;

@@ -180,10 +180,7 @@ for (genvar d = 0; d < MB_NDOM; d++) begin : g_lbt_dom
   end
   always @(lbt_ack_never[d]) g_dom[d].iso.set_never_ack(lbt_ack_never[d]);
 
-  always @(lbt_ack_force[d]) begin
-    if (lbt_ack_force[d]) force iso_ack[d] = 1'b1;
-    else release iso_ack[d];
-  end
+  always @(lbt_ack_force[d]) g_dom[d].iso.set_forced(lbt_ack_force[d]);
 
   // The responder counts every release without a domain reset as a violation,
   // but a request withdrawn before its acknowledge owes no reset. Its reset
