@@ -252,13 +252,25 @@ this in the testbench and the checkers, not in the RTL:
 With both changes no checker fires in seeds 1 to 6 of ``smoke`` and
 ``xstart`` on the ``core`` model of build 1 started from random values.
 
-Some tests that pass in the four-state simulator fail in Verilator, so
-their data is not counted. ``mem_warm_march`` (both builds) and
-``rts_supply`` (large build) read memory words that differ from their
-scoreboards after a warm reset or a slice, ``lbist_late_ack`` (small
-build) ends its run with ``FAIL``, code 0x42, where the model expects a
-pass, and ``rts_rotation`` (large build) stops on Verilator's
-``DIDNOTCONVERGE`` in the active region.
+When the figures above were taken, four tests that pass in the
+four-state simulator failed in Verilator, so their data is not counted.
+Each came from the testbench, and each now passes in both simulators:
+
+- ``rts_supply`` read word 0 of a filled memory as zero. Verilator runs
+  every ``always @(var)`` block once at time zero, so the macro-command
+  handler answered a request that was never made and the first command of
+  the fill was lost. A handler now serves only an outstanding request.
+- ``rts_rotation`` stopped on ``DIDNOTCONVERGE``. A random fill made 4,096
+  zero-delay request and answer round trips in one time step, and Verilator
+  counts each towards its convergence limit. A fill is now loaded in one
+  command.
+- ``mem_warm_march`` compared memory words with a scoreboard that marked
+  unknown words with X, which Verilator holds as one arbitrary value. The
+  scoreboard now keeps a mask of its known bits, and reads check exactly
+  those bits.
+- ``lbist_late_ack`` forced the acknowledge net and released it, and
+  Verilator kept the forced value until the responder next assigned it.
+  The responder now ORs a forced setting of its own into its port.
 
 In the small build the 26 runs of ``core`` took 298 s on 8 jobs (856 s
 in sum), the 22 runs of ``mem_clk`` 579 s (3,414 s in sum) and the 21
