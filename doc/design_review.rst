@@ -3,7 +3,8 @@ Design review
 
 The plan was reviewed before any RTL was written, by reviewers who had no
 part in it and saw only the requirements and the plan. A second review of
-the plan added six cases later. Each row below is a failing case that held
+the plan added six cases later, and a third review read the landed RTL
+and its known issues. Each row below is a failing case that held
 for the plan, the fix that is now in the specification, and the test that
 covers it. Test names are those of ``dv/tests/list.txt``, run by
 ``make test``. Proofs run by ``make formal``.
@@ -140,11 +141,14 @@ Second review
      - The common exit path resets a domain in functional use that never
        acknowledged isolation.
      - Medium
-     - Before the acknowledge has been seen, an exit only withdraws
-       ``iso_req_o``. A late acknowledge still gets the full exit with
-       reset, and ``iso_req_o`` is not raised again while the acknowledge
-       is high.
-     - ``lbist_late_ack``; the logic unit testbench
+     - A domain is under test from the rise of its clamps. Before that, an
+       exit only withdraws ``iso_req_o`` and waits for the acknowledge to
+       fall. No domain reset is given, also for a late acknowledge, and
+       ``iso_req_o`` is not raised again while the acknowledge is high.
+       (The first fix gave a late acknowledge the full exit with reset; see
+       R3-2.)
+     - ``lbist_late_ack``, ``rts_preempt_iso``; the isolation-order
+       checker; the logic unit testbench
    * - R2-3
      - A warm reset clears the fatal status and ``err_n_o`` without a
        write-one-to-clear.
@@ -176,3 +180,94 @@ Second review
      - Recovery completes before any POST may start, and the new POST
        moves the recovered set into a second retained set.
      - ``bank_warm``
+
+Review of the landed design
+---------------------------
+
+The third review read the landed RTL against the specification and the
+known-issues list. Each functional case was first written as a top-level
+test that failed on the landed design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - R3-1
+     - The gaps between intervals and at a segment end depend on the
+       highest domain of the run, and a continue from the shadow starts its
+       first load shift 7 cycles early (5 in the small build), cutting the
+       scan-enable settling.
+     - Medium
+     - The pattern source serves a request's domains in their order within
+       the run, and a resume goes through it like a reseed.
+     - ``lbist_timeline`` (both builds)
+   * - R3-2
+     - A request withdrawn before its acknowledge gets the exit's domain
+       reset when the acknowledge comes late, after the domain has gone
+       back into service.
+     - High
+     - As R2-2. Every fall of ``clamp_o`` follows a domain reset inside
+       the clamps, and no reset reaches a domain that was never clamped.
+     - ``lbist_late_ack``, ``rts_preempt_iso``; the isolation-order
+       checker; the logic unit testbench
+   * - R3-3
+     - An engine ignores its abort. The run arbiter releases it after
+       1,024 cycles and a later key, slice or POST starts it while its busy
+       is still high.
+     - High
+     - A free engine is unowned with busy low. At the abort limit the
+       owner gets a hang result and a fatal ``MB_CODE_ENG_HUNG`` (watchdog
+       source, item = engine) is raised. Later requests are refused, or
+       recorded as failed with that code, until busy falls.
+     - ``hung_lbist``, ``hung_crc``; the arbiter proof ``seq_arb``
+       (no start while busy) and the stage-walk proof ``seq_walk``
+   * - R3-4
+     - Windows shorter than one logic interval plus the isolation
+       handshake preempt every slice of a domain. The rotation stays on
+       that domain, so no memory is tested again.
+     - High
+     - The rotation moves on after every slice, preempted or not. A
+       preempted item resumes at its next interval or word on its next
+       turn, and a domain that never finishes is reported by its
+       period-miss fault.
+     - ``rts_short_windows``, ``rts_rotation``
+   * - R3-5
+     - In service a dead ADC channel times out on every pass, but the
+       supply cause is high for one cycle, so a write-one-to-clear between
+       passes releases ``err_n_o`` with the rail unmeasured. A stage
+       timeout behaves the same.
+     - High
+     - A timeout marks the rail out. Only a later measurement that finds
+       it inside (less the hysteresis in monitoring) drops the cause.
+     - ``sup_cause_timeout``, ``sup_cause_window``, ``sup_adc_timeout``
+   * - R3-6
+     - A fatal event in the two frozen cycles between a warm reset's freeze
+       and the internal reset is not recorded, and ``err_n_o`` can rise
+       across the reset.
+     - High
+     - Fatal status bits and the error flop take events on every cycle up
+       to the internal reset. Clears, the minimum-active timer and the
+       release wait for the freeze to fall.
+     - ``frozen_fatal``; the fault-collector proof ``flt``
+   * - R3-7
+     - A zero seed locks the pattern generator at zero, so the run shifts
+       constant stimulus and then fails fatally on its signature.
+     - Medium
+     - A run that would load a zero seed for any of its segments ends at
+       start, before isolation, with ``MB_CODE_LB_CFG_SEED`` (non-fatal,
+       item = domain).
+     - ``lbist_seed_post``, ``lbist_seed_sw``, ``lbist_seed_slice``; the
+       logic unit testbench
+   * - R3-8
+     - The logic and March engines are single modules of about 880 and
+       810 lines, past the house limit of about 600 lines of logic.
+     - Low
+     - Each is split along its natural boundaries: run control,
+       configuration check and scan timeline for the logic engine, run
+       control, register window and lane dispatch for the March engine.
+     - Every logic and memory test; ``make unit``
