@@ -568,9 +568,15 @@ module tb_lbist #(
   bit tl_enable = 1'b1;
   int windows_checked = 0;
 
+  // The monitor starts when the reset has reached the design: before that its
+  // outputs may hold any value (the coverage runs start from a random state).
   always_ff @(posedge clk) begin
     for (int d = 0; d < NDOM; d++) begin
-      if (test_mode[d] && tl_enable) begin
+      if (rst_clk_n !== 1'b1) begin
+        low_len[d] <= 0;
+        cap_len[d] <= 0;
+        cap_at[d]  <= 0;
+      end else if (test_mode[d] && tl_enable) begin
         if (!scan_en[d]) begin
           low_len[d] <= low_len[d] + 1;
           if (cg_en[2*d+:2] == 2'b11) begin
