@@ -61,6 +61,13 @@ module mb_seq_arb #(
   localparam [WAIT_W-1:0] WAIT_LAST = {WAIT_W{1'b1}};
   localparam [7:0] CHK_ITEM = 8'h0F;
 
+  function [RES_W-1:0] hang_res;
+    input [2:0] engine;
+    begin
+      hang_res = {MB_ST_FAIL, MB_UNIT_SEQ, MB_CODE_ENG_HUNG, 5'd0, engine};
+    end
+  endfunction
+
   // ENGINE OWNERS
   reg     [ MB_NUM_ENG*OWN_W-1:0] owner_q;
   reg     [ MB_NUM_ENG*OWN_W-1:0] owner_d;
@@ -106,7 +113,7 @@ module mb_seq_arb #(
       if (eng_done_i[e]) begin
         result_eff[e*RES_W+:RES_W] = eng_result_i[e*RES_W+:RES_W];
       end else begin
-        result_eff[e*RES_W+:RES_W] = {MB_ST_FAIL, MB_UNIT_SEQ, MB_CODE_ENG_HUNG, 5'd0, e[2:0]};
+        result_eff[e*RES_W+:RES_W] = hang_res(e[2:0]);
       end
     end
   end
@@ -384,7 +391,7 @@ module mb_seq_arb #(
       if (|slice_done) begin
         rts_result_o <= slice_result;
       end else if (slice_hung_q) begin
-        rts_result_o <= {MB_ST_FAIL, MB_UNIT_SEQ, MB_CODE_ENG_HUNG, 5'd0, hung_eng_q};
+        rts_result_o <= hang_res(hung_eng_q);
       end
     end
   end

@@ -50,17 +50,16 @@ module mb_seq_post (
   localparam integer LIM_W = 24;
   localparam integer STG_W = 3;
 
-  localparam [2:0] M_IDLE = 3'd0;
-  localparam [2:0] M_DECIDE = 3'd1;
-  localparam [2:0] M_RUN = 3'd2;
-  localparam [2:0] M_ABORT = 3'd3;
-  localparam [2:0] M_END = 3'd4;
+  // The main chain and the image stage step through the same states. The
+  // image stage waits in DECIDE for CLK and its parent, and holds its
+  // result in END until LOGIC has recorded.
+  localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_DECIDE = 3'd1;
+  localparam [2:0] ST_RUN = 3'd2;
+  localparam [2:0] ST_ABORT = 3'd3;
+  localparam [2:0] ST_END = 3'd4;
 
-  localparam [2:0] I_IDLE = 3'd0;
-  localparam [2:0] I_WAIT = 3'd1;
-  localparam [2:0] I_RUN = 3'd2;
-  localparam [2:0] I_ABORT = 3'd3;
-  localparam [2:0] I_HELD = 3'd4;
+  localparam integer STEP_W = 3 + LIM_W + 2 + RES_W + 3;
 
   // STATE
   reg [2:0] main_state_q;
@@ -97,25 +96,22 @@ module mb_seq_post (
   wire [2:0] img_parent = stg_parent_i[MB_STG_IMG*STG_W+:STG_W];
   wire [RES_W-1:0] head_res = result_i[head_q*RES_W+:RES_W];
   wire [LIM_W-1:0] head_limit = wdog_limit_i[head_q*LIM_W+:LIM_W];
+  wire [LIM_W-1:0] img_limit = wdog_limit_i[MB_STG_IMG*LIM_W+:LIM_W];
   wire [RES_W-1:0] img_eng_res = result_i[MB_ENG_CRC*RES_W+:RES_W];
   wire [2:0] head_status = head_res[MB_RES_ST+:3];
-  wire             head_clk_wdog = (head_stage == MB_STG_CLK) && (head_status == MB_ST_FAIL) &&
-      (head_res[MB_RES_CD+:8] == MB_CODE_WDOG);
-  wire [2:0] img_status = img_eng_res[MB_RES_ST+:3];
-  wire [3:0] main_done = done_i[MB_STG_LOGIC:0];
-  wire [3:0] main_en = stg_en_i[MB_STG_LOGIC:0];
   wire [3:0] head_onehot = 4'b0001 << head_q;
-  wire head_done = main_done[head_q];
-  wire [3:0] main_busy = busy_i[MB_STG_LOGIC:0];
-  wire [3:0] main_hung_in = hung_i[MB_STG_LOGIC:0];
-  wire head_free = (owner_i[head_q*2+:2] == MB_OWN_NONE) && !main_busy[head_q];
-  wire img_free = (owner_i[MB_ENG_CRC*2+:2] == MB_OWN_NONE) && !busy_i[MB_ENG_CRC];
-  wire head_hung = main_hung_in[head_q] && main_busy[head_q];
-  wire img_hung = hung_i[MB_ENG_CRC] && busy_i[MB_ENG_CRC];
-  wire head_hung_res = (head_res[MB_RES_UN+:4] == MB_UNIT_SEQ) &&
-      (head_res[MB_RES_CD+:8] == MB_CODE_ENG_HUNG);
-  wire img_hung_res = (img_eng_res[MB_RES_UN+:4] == MB_UNIT_SEQ) &&
-      (img_eng_res[MB_RES_CD+:8] == MB_CODE_ENG_HUNG);
+  wire head_done = done_i[head_stage];
+  wire img_ready = rec_mask_o[MB_STG_CLK] && rec_ext[img_parent];
+
+  reg [4:0] eng_free;
+  integer e;
+  always @* begin
+    for (e = 0; e < 5; e = e + 1) begin
+      eng_free[e] = (owner_i[e*2+:2] == MB_OWN_NONE) && !busy_i[e];
+    end
+  end
+
+  wire [4:0] eng_hung = hung_i & busy_i;
 
   function [RES_W-1:0] seq_res;
     input [2:0] status;
@@ -136,12 +132,121 @@ module mb_seq_post (
   endfunction
 
   // STOP DETECT
-  wire img_last = (img_state_q == I_HELD) && rec_mask_o[MB_STG_LOGIC];
-  wire sup_fail = (main_state_q == M_RUN) && (head_stage == MB_STG_SUP) && head_done &&
+  wire img_last = (img_state_q == ST_END) && rec_mask_o[MB_STG_LOGIC];
+  wire sup_fail = (main_state_q == ST_RUN) && (head_stage == MB_STG_SUP) && head_done &&
       (head_status == MB_ST_FAIL);
   wire supply_stop = sup_evt_i || sup_fail;
   wire stop_now = post_active_o && !stop_q && !img_last && (supply_stop || run_stop_i);
   wire [7:0] stop_code_now = supply_stop ? MB_CODE_ABORT_SUPPLY : MB_CODE_ABORT_KEY;
+
+  // STAGE STEP
+  // Result is {state, watchdog count, hit, record, result, start, watchdog
+  // event, hang}. The clock monitor counts the CLK stage's watchdog itself,
+  // so its expiry reaches the fatal watchdog source only through the result.
+  function automatic [STEP_W-1:0] stage_step;
+    input [2:0] state;
+    input [LIM_W-1:0] wdog;
+    input hit;
+    input [2:0] stage;
+    input ready;
+    input enabled;
+    input [2:0] parent;
+    input parent_ok;
+    input hung;
+    input free;
+    input done;
+    input [RES_W-1:0] eng_res;
+    input [LIM_W-1:0] limit;
+    input stopped;
+    input stopping;
+    input [7:0] stop_code;
+    input frozen;
+    reg [2:0] state_n;
+    reg [LIM_W-1:0] wdog_n;
+    reg hit_n;
+    reg rec;
+    reg [RES_W-1:0] res;
+    reg start;
+    reg wdog_evt;
+    reg hung_rec;
+    reg hang_res;
+    begin
+      state_n = state;
+      wdog_n = wdog;
+      hit_n = hit;
+      rec = 1'b0;
+      res = {RES_W{1'b0}};
+      start = 1'b0;
+      wdog_evt = 1'b0;
+      hung_rec = 1'b0;
+      hang_res = (eng_res[MB_RES_UN+:4] == MB_UNIT_SEQ) &&
+          (eng_res[MB_RES_CD+:8] == MB_CODE_ENG_HUNG);
+
+      case (state)
+        ST_DECIDE: begin
+          if (stopped) begin
+            rec = 1'b1;
+            res = seq_res(MB_ST_ABORTED, stop_code, stage);
+          end else if (stopping) begin
+            state_n = ST_DECIDE;
+          end else if (ready) begin
+            if (!enabled) begin
+              rec = 1'b1;
+              res = seq_res(MB_ST_SKIPPED, MB_CODE_DISABLED, stage);
+            end else if (!parent_ok) begin
+              rec = 1'b1;
+              res = seq_res(MB_ST_SKIPPED, MB_CODE_PARENT, parent);
+            end else if (hung) begin
+              rec = 1'b1;
+              res = seq_res(MB_ST_FAIL, MB_CODE_ENG_HUNG, stage);
+              hung_rec = 1'b1;
+            end else if (free && !frozen) begin
+              start = 1'b1;
+              wdog_n = limit;
+              hit_n = 1'b0;
+              state_n = ST_RUN;
+            end
+          end
+        end
+
+        ST_RUN: begin
+          if (done) begin
+            rec = 1'b1;
+            res = eng_res;
+            wdog_evt = (stage == MB_STG_CLK) && (eng_res[MB_RES_ST+:3] == MB_ST_FAIL) &&
+                (eng_res[MB_RES_CD+:8] == MB_CODE_WDOG);
+          end else if (stopping) begin
+            state_n = ST_ABORT;
+          end else if ((stage != MB_STG_CLK) && (wdog <= 1)) begin
+            hit_n = 1'b1;
+            state_n = ST_ABORT;
+          end else begin
+            wdog_n = wdog - 1'b1;
+          end
+        end
+
+        ST_ABORT: begin
+          if (done) begin
+            rec = 1'b1;
+            if (hang_res) begin
+              res = eng_res;
+            end else if (hit) begin
+              res = seq_res(MB_ST_FAIL, MB_CODE_WDOG, stage);
+              wdog_evt = 1'b1;
+            end else if (eng_res[MB_RES_ST+:3] != MB_ST_ABORTED) begin
+              res = eng_res;
+            end else begin
+              res = seq_res(MB_ST_ABORTED, stop_code, stage);
+            end
+          end
+        end
+
+        default: ;
+      endcase
+
+      stage_step = {state_n, wdog_n, hit_n, rec, res, start, wdog_evt, hung_rec};
+    end
+  endfunction
 
   // MAIN CHAIN (SUP, CLK, MEM, LOGIC)
   reg main_rec;
@@ -151,192 +256,76 @@ module mb_seq_post (
   reg main_hung;
 
   always @* begin
-    main_state_d = main_state_q;
+    {main_state_d, main_wdog_d, main_hit_d, main_rec, main_res, main_start, main_wdog, main_hung} =
+        stage_step(main_state_q, main_wdog_q, main_hit_q, head_stage, 1'b1, stg_en_i[head_stage],
+                   head_parent, sat_ext[head_parent], eng_hung[head_stage], eng_free[head_stage],
+                   head_done, head_res, head_limit, stop_q, stop_now, stop_code_q, frz);
     head_d = head_q;
-    main_wdog_d = main_wdog_q;
-    main_hit_d = main_hit_q;
-    main_rec = 1'b0;
-    main_res = {RES_W{1'b0}};
-    main_start = 1'b0;
-    main_wdog = 1'b0;
-    main_hung = 1'b0;
 
     case (main_state_q)
-      M_IDLE: begin
+      ST_IDLE: begin
         if (post_grant_i) begin
-          main_state_d = M_DECIDE;
+          main_state_d = ST_DECIDE;
           head_d = MB_STG_SUP[1:0];
         end
       end
 
-      M_DECIDE: begin
-        if (stop_q) begin
-          main_rec = 1'b1;
-          main_res = seq_res(MB_ST_ABORTED, stop_code_q, head_stage);
-        end else if (stop_now) begin
-          main_state_d = M_DECIDE;
-        end else if (!main_en[head_q]) begin
-          main_rec = 1'b1;
-          main_res = seq_res(MB_ST_SKIPPED, MB_CODE_DISABLED, head_stage);
-        end else if (!sat_ext[head_parent]) begin
-          main_rec = 1'b1;
-          main_res = seq_res(MB_ST_SKIPPED, MB_CODE_PARENT, head_parent);
-        end else if (head_hung) begin
-          main_rec  = 1'b1;
-          main_res  = seq_res(MB_ST_FAIL, MB_CODE_ENG_HUNG, head_stage);
-          main_hung = 1'b1;
-        end else if (head_free && !frz) begin
-          main_start   = 1'b1;
-          main_wdog_d  = head_limit;
-          main_hit_d   = 1'b0;
-          main_state_d = M_RUN;
-        end
-      end
-
-      M_RUN: begin
-        if (head_done) begin
-          main_rec  = 1'b1;
-          main_res  = head_res;
-          // The clock monitor counts the CLK stage's watchdog itself, so its
-          // expiry reaches the fatal watchdog source only through the result.
-          main_wdog = head_clk_wdog;
-        end else if (stop_now) begin
-          main_state_d = M_ABORT;
-        end else if ((head_stage != MB_STG_CLK) && (main_wdog_q <= 1)) begin
-          main_hit_d   = 1'b1;
-          main_state_d = M_ABORT;
-        end else begin
-          main_wdog_d = main_wdog_q - 1'b1;
-        end
-      end
-
-      M_ABORT: begin
-        if (head_done) begin
-          main_rec = 1'b1;
-          if (head_hung_res) begin
-            main_res = head_res;
-          end else if (main_hit_q) begin
-            main_res  = seq_res(MB_ST_FAIL, MB_CODE_WDOG, head_stage);
-            main_wdog = 1'b1;
-          end else if (head_status != MB_ST_ABORTED) begin
-            main_res = head_res;
-          end else begin
-            main_res = seq_res(MB_ST_ABORTED, stop_code_q, head_stage);
-          end
-        end
-      end
+      ST_DECIDE, ST_RUN, ST_ABORT: ;
 
       default: begin
         if (img_last) begin
-          main_state_d = M_IDLE;
+          main_state_d = ST_IDLE;
         end
       end
     endcase
 
     if (main_rec) begin
       if (head_stage == MB_STG_LOGIC) begin
-        main_state_d = M_END;
+        main_state_d = ST_END;
       end else begin
         head_d = head_q + 1'b1;
-        main_state_d = M_DECIDE;
+        main_state_d = ST_DECIDE;
       end
     end
   end
 
-  wire             main_fail = main_rec && (main_res[MB_RES_ST+:3] == MB_ST_FAIL);
+  wire main_fail = main_rec && (main_res[MB_RES_ST+:3] == MB_ST_FAIL);
 
   // IMAGE STAGE
-  reg              img_cap;
-  reg  [RES_W-1:0] img_cap_res;
-  reg              img_start;
-  reg              img_wdog;
-  reg              img_rec;
-  reg              img_hung_rec;
+  reg img_cap;
+  reg [RES_W-1:0] img_cap_res;
+  reg img_start;
+  reg img_wdog;
+  reg img_rec;
+  reg img_hung_rec;
 
   always @* begin
-    img_state_d = img_state_q;
-    img_wdog_d = img_wdog_q;
-    img_hit_d = img_hit_q;
-    img_cap = 1'b0;
-    img_cap_res = {RES_W{1'b0}};
-    img_start = 1'b0;
-    img_wdog = 1'b0;
+    {img_state_d, img_wdog_d, img_hit_d, img_cap, img_cap_res, img_start, img_wdog, img_hung_rec} =
+        stage_step(img_state_q, img_wdog_q, img_hit_q, MB_STG_IMG, img_ready,
+                   stg_en_i[MB_STG_IMG], img_parent, sat_ext[img_parent], eng_hung[MB_ENG_CRC],
+                   eng_free[MB_ENG_CRC], done_i[MB_ENG_CRC], img_eng_res, img_limit, stop_q,
+                   stop_now, stop_code_q, frz);
     img_rec = 1'b0;
-    img_hung_rec = 1'b0;
 
     case (img_state_q)
-      I_IDLE: begin
+      ST_IDLE: begin
         if (post_grant_i) begin
-          img_state_d = I_WAIT;
+          img_state_d = ST_DECIDE;
         end
       end
 
-      I_WAIT: begin
-        if (stop_q) begin
-          img_cap = 1'b1;
-          img_cap_res = seq_res(MB_ST_ABORTED, stop_code_q, MB_STG_IMG);
-        end else if (stop_now) begin
-          img_state_d = I_WAIT;
-        end else if (rec_mask_o[MB_STG_CLK] && rec_ext[img_parent]) begin
-          if (!stg_en_i[MB_STG_IMG]) begin
-            img_cap = 1'b1;
-            img_cap_res = seq_res(MB_ST_SKIPPED, MB_CODE_DISABLED, MB_STG_IMG);
-          end else if (!sat_ext[img_parent]) begin
-            img_cap = 1'b1;
-            img_cap_res = seq_res(MB_ST_SKIPPED, MB_CODE_PARENT, img_parent);
-          end else if (img_hung) begin
-            img_cap = 1'b1;
-            img_cap_res = seq_res(MB_ST_FAIL, MB_CODE_ENG_HUNG, MB_STG_IMG);
-            img_hung_rec = 1'b1;
-          end else if (img_free && !frz) begin
-            img_start   = 1'b1;
-            img_wdog_d  = wdog_limit_i[MB_STG_IMG*LIM_W+:LIM_W];
-            img_hit_d   = 1'b0;
-            img_state_d = I_RUN;
-          end
-        end
-      end
-
-      I_RUN: begin
-        if (done_i[MB_ENG_CRC]) begin
-          img_cap = 1'b1;
-          img_cap_res = img_eng_res;
-        end else if (stop_now) begin
-          img_state_d = I_ABORT;
-        end else if (img_wdog_q <= 1) begin
-          img_hit_d   = 1'b1;
-          img_state_d = I_ABORT;
-        end else begin
-          img_wdog_d = img_wdog_q - 1'b1;
-        end
-      end
-
-      I_ABORT: begin
-        if (done_i[MB_ENG_CRC]) begin
-          img_cap = 1'b1;
-          if (img_hung_res) begin
-            img_cap_res = img_eng_res;
-          end else if (img_hit_q) begin
-            img_cap_res = seq_res(MB_ST_FAIL, MB_CODE_WDOG, MB_STG_IMG);
-            img_wdog = 1'b1;
-          end else if (img_status != MB_ST_ABORTED) begin
-            img_cap_res = img_eng_res;
-          end else begin
-            img_cap_res = seq_res(MB_ST_ABORTED, stop_code_q, MB_STG_IMG);
-          end
-        end
-      end
+      ST_DECIDE, ST_RUN, ST_ABORT: ;
 
       default: begin
         if (rec_mask_o[MB_STG_LOGIC]) begin
           img_rec = 1'b1;
-          img_state_d = I_IDLE;
+          img_state_d = ST_IDLE;
         end
       end
     endcase
 
     if (img_cap) begin
-      img_state_d = I_HELD;
+      img_state_d = ST_END;
     end
   end
 
@@ -371,38 +360,18 @@ module mb_seq_post (
   end
 
   always @* begin
-    post_start_o = 5'd0;
-    if (main_start) begin
-      post_start_o[MB_STG_LOGIC:0] = head_onehot;
-    end
-    if (img_start) begin
-      post_start_o[MB_ENG_CRC] = 1'b1;
-    end
-
-    post_hung_o = 5'd0;
-    if (main_hung) begin
-      post_hung_o[MB_STG_LOGIC:0] = head_onehot;
-    end
-    if (img_hung_rec) begin
-      post_hung_o[MB_ENG_CRC] = 1'b1;
-    end
-
-    post_abort_o = 5'd0;
-    if (main_state_q == M_ABORT) begin
-      post_abort_o[MB_STG_LOGIC:0] = head_onehot;
-    end
-    if (img_state_q == I_ABORT) begin
-      post_abort_o[MB_ENG_CRC] = 1'b1;
-    end
+    post_start_o = {img_start, head_onehot & {4{main_start}}};
+    post_hung_o  = {img_hung_rec, head_onehot & {4{main_hung}}};
+    post_abort_o = {img_state_q == ST_ABORT, head_onehot & {4{main_state_q == ST_ABORT}}};
   end
 
   always @(posedge clk or negedge rst_clk_n) begin
     if (!rst_clk_n) begin
-      main_state_q <= M_IDLE;
+      main_state_q <= ST_IDLE;
       head_q       <= MB_STG_SUP[1:0];
       main_wdog_q  <= {LIM_W{1'b0}};
       main_hit_q   <= 1'b0;
-      img_state_q  <= I_IDLE;
+      img_state_q  <= ST_IDLE;
       img_res_q    <= {RES_W{1'b0}};
       img_wdog_q   <= {LIM_W{1'b0}};
       img_hit_q    <= 1'b0;
