@@ -83,7 +83,7 @@ two-flop synchronizer and the freeze falls one cycle later. While the
 freeze is high no memory macro is accessed and no retained flop is
 written, with two exceptions, so an asynchronous ``rst_n`` edge can never
 land inside a write to retained state or to a macro. The exceptions are
-single-edge sets from flops that the internal reset, itself a ``clk``
+single-edge loads from flops that the internal reset, itself a ``clk``
 flop, clears at a clock edge, so they cannot be torn either. They go on up
 to the internal reset:
 
@@ -91,7 +91,8 @@ to the internal reset:
   so a fatal event on any cycle up to the internal reset keeps
   ``err_n_o`` low across the reset;
 - a stage failure from mb_seq loads the bank's ``FIRST`` record while it
-  is empty.
+  is empty, and its own stage record (for IMG, the pending slot) while a
+  POST is being recorded.
 
 A warm reset needs a running ``clk`` (from the PLL or, through the
 fallback mux, from the oscillator) and ``rst_n`` must stay low for at

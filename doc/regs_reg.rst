@@ -350,8 +350,8 @@ The bank holds the records of the latest power-on test, the records of
 the one before, the first failure since the bank was last cleared, the
 last abort and a pending slot for a result that is finished but not yet
 recordable. It is reset only by the power-on reset, so it survives a warm
-reset. While the freeze is high only ``FIRST`` can be written (see the
-recovery below). Records use one layout:
+reset. While the freeze is high only a stage failure can be written (see
+the recovery below). Records use one layout:
 
 .. list-table::
    :header-rows: 1
@@ -442,10 +442,15 @@ set and moves it into the ``PREV`` registers. ``FIRST`` is not changed by
 the recovery.
 
 A stage failure that mb_seq reports in the two frozen cycles before the
-internal reset still loads ``FIRST`` if ``FIRST.VALID`` is clear, so the
-first failure is not lost. Its stage record is not written, so the
-recovery makes it ABORTED with ``MB_CODE_ABORT_RESET``, and ``FIRST`` then
-names a stage whose record reads ABORTED.
+internal reset is kept, because the failure was seen and the engine that
+found it is reset next. It loads ``FIRST`` if ``FIRST.VALID`` is clear.
+While ``RUN.ACTIVE`` is set it is also written into its stage record (for
+IMG, into ``PEND``), and ``RUN.CUR_STAGE`` moves past that stage as for any
+record. The recovery then leaves the failure in place and aborts only the
+stages after it, so ``FIRST`` and the stage record always tell the same
+story. Every other request from mb_seq in those cycles is dropped: a record
+that is not a failure, the end of the test and an abort. The recovery
+completes the set without them.
 
 Clearing the bank
 ~~~~~~~~~~~~~~~~~

@@ -673,6 +673,16 @@ scheduler tests is because the small build has no scheduler.
        asserts. An event before the internal reset reaches the retained
        fatal status and ``err_n_o`` stays low across the reset. Both builds.
      - Clocks and resets; Fault collector, Warm reset
+   * - ``frozen_record``
+     - A POST of MEM and LOGIC, with mb_lbist held busy so that LOGIC
+       waits. The March engine's ``done`` is forced with a failure for one
+       cycle, on each cycle from three before the fall of ``rst_n`` to
+       beyond the internal warm reset. A failure reported before the
+       internal reset keeps its MEM record and ``FIRST``, also in the two
+       frozen cycles, and the recovery aborts LOGIC. A later one is lost
+       and MEM reads ABORTED with ``FIRST`` empty. The bank is compared
+       with the model after each reset. Both builds.
+     - Clocks and resets; Result bank, Recovery after a warm reset
 
 Cover points
 ------------

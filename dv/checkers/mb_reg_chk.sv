@@ -30,6 +30,7 @@ module mb_reg_chk #(
     input logic [       7:0] flt_code_o,
     input logic              bank_ready_o,
     input logic              seq_wr,
+    input logic              seq_fail_wr,
     input logic              busy_q,
     input logic [BANK_W-1:0] bank_state
 );
@@ -144,11 +145,14 @@ module mb_reg_chk #(
   a_ready_low_in_freeze :
   assert property (@(posedge clk) disable iff (!rst_ret_clk_n) frz |=> !bank_ready_o);
 
+  // Only a stage failure from the sequencer is written while frozen.
   a_bank_frozen :
-  assert property (@(posedge clk) disable iff (!rst_ret_clk_n) frz |=> $stable(bank_state));
+  assert property (@(posedge clk) disable iff (!rst_ret_clk_n)
+      frz && !seq_fail_wr |=> $stable(bank_state));
 
   // In the two frozen cycles before the internal reset the sequencer may still
-  // write; the bank drops those writes, and recovery marks the stage ABORTED.
+  // write. The bank keeps a stage failure and drops the rest, which the
+  // recovery then marks ABORTED.
   a_seq_waits_ready :
   assert property (@(posedge clk) disable iff (!rst_clk_n) seq_wr |-> bank_ready_o || frz);
 
@@ -185,6 +189,8 @@ bind mb_reg mb_reg_chk u_mb_reg_chk (
     .flt_code_o(flt_code_o),
     .bank_ready_o(bank_ready_o),
     .seq_wr(post_begin_i | rec_wr_i | fail_wr_i | pend_wr_i | abort_wr_i | post_end_i),
+    .seq_fail_wr(fail_wr_i | (rec_wr_i && (rec_res_i[MB_RES_ST+:3] == MB_ST_FAIL)) |
+                 (pend_wr_i && (pend_res_i[MB_RES_ST+:3] == MB_ST_FAIL))),
     .busy_q(busy_q),
     .bank_state({
       u_bank.run_q,

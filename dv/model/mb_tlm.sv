@@ -64,6 +64,7 @@ package mb_tlm_pkg;
     int unsigned        prev_number;
     logic        [31:0] prev_rec                                                 [      NSTG];
     logic        [31:0] first;
+    logic        [31:0] first_before_run;  // FIRST at the start of the latest POST
     logic        [31:0] abort;
     logic        [31:0] pend;
     bit                 run_active;
@@ -102,6 +103,7 @@ package mb_tlm_pkg;
         prev_rec[s]  = '0;
       end
       first      = '0;
+      first_before_run = '0;
       abort      = '0;
       pend       = '0;
       run_active = 1'b0;
@@ -254,6 +256,7 @@ package mb_tlm_pkg;
         stage_rec[s] = '0;
       end
       run_number = (run_number + 1) & 16'hFFFF;
+      first_before_run = first;
       pend       = '0;
       run_active = 1'b1;
       post_done  = 1'b0;
@@ -435,10 +438,19 @@ package mb_tlm_pkg;
     endfunction
 
     // interrupt(running, img_pending): takes a post() prediction back to the
-    // moment a warm reset hits while stage running is in progress
+    // moment a warm reset hits while stage running is in progress. Every
+    // stage before it has reported, including a failure reported up to the
+    // cycle before the internal reset, which keeps its record and FIRST. A
+    // FIRST loaded by this run from a stage that had not reported goes back
+    // to its value before the run, because that failure was the run's first.
     function void interrupt(int running, bit img_pending);
       logic [31:0] img_rec;
+      int first_stage;
       img_rec = stage_rec[MB_STG_IMG];
+      first_stage = first[2:0];
+      if (first != first_before_run && first_stage >= running &&
+          !(first_stage == MB_STG_IMG && img_pending))
+        first = first_before_run;
       for (int s = running; s < NSTG; s++) stage_rec[s] = '0;
       pend = img_pending ? {1'b1, 7'h00, img_rec[23:0]} : '0;
       run_active = 1'b1;

@@ -12,6 +12,7 @@ task automatic run_test_safety(input string name, output bit found);
     `TB_TEST(hung_lbist)
     `TB_TEST(hung_crc)
     `TB_TEST(frozen_fatal)
+    `TB_TEST(frozen_record)
   join
 `endif
 endtask

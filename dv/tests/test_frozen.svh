@@ -135,3 +135,90 @@ task automatic test_frozen_fatal();
     for (int offset = FROZEN_FIRST; offset <= FROZEN_LAST; offset++) frozen_trial(sources[i], offset);
   end
 endtask
+
+// STAGE FAILURE AROUND A WARM RESET
+// The March engine's done is forced with a failure for one cycle, on every
+// cycle from three before the fall of rst_n to beyond the internal reset.
+// mb_lbist is held busy, so LOGIC waits for its engine and is still
+// unrecorded when the reset comes.
+localparam int FROZEN_REC_FIRST = -3;
+localparam int FROZEN_REC_LAST = 4;
+localparam logic [7:0] FROZEN_REC_ITEM = 8'd5;
+localparam logic [MB_RES_W-1:0] FROZEN_REC_FAILURE = {
+  MB_ST_FAIL, MB_UNIT_MBIST, MB_CODE_MEM_FAIL, FROZEN_REC_ITEM
+};
+
+// frozen_record_trial(offset): one MEM failure, one warm reset, checked against the model
+task automatic frozen_record_trial(input int offset);
+  string what;
+  bit reported;
+  int unsigned waited;
+  logic [31:0] data;
+  what = $sformatf("MEM failure at edge %0d of the reset", offset);
+  power_on_reset();
+  engines_setup();
+  reported = 1'b0;
+
+  // MEM fails, LOGIC waits for its engine, the other stages are disabled
+  tlm.stg_en = 5'b01100;
+  tlm.set_parent(MB_STG_LOGIC, MB_STG_CLK);
+  tlm.set_engine(MB_STG_MEM, MB_ST_FAIL, MB_UNIT_MBIST, MB_CODE_MEM_FAIL, FROZEN_REC_ITEM, 100);
+  tlm.set_engine(MB_STG_LOGIC, MB_ST_PASS, MB_UNIT_LBIST, MB_CODE_NONE, 8'd0, 100);
+  seq_configure();
+  force dut.eng_busy[MB_ENG_LBIST] = 1'b1;
+  post_start_key();
+  tlm.post();
+  waited = 0;
+  while (dut.eng_busy[MB_ENG_MBIST] !== 1'b1 && waited < 200) begin
+    @(posedge clk);
+    waited++;
+  end
+  check(dut.eng_busy[MB_ENG_MBIST] === 1'b1, {what, ": the March engine was not started"});
+  clocks(10);
+
+  // one edge per step as in frozen_trial
+  for (int step = 1; step <= FROZEN_LEAD + FROZEN_REC_LAST + FROZEN_HOLD + FROZEN_SETTLE; step++) begin
+    @(posedge clk);
+    #1;
+    if (step == FROZEN_LEAD + offset) begin
+      force dut.eng_done[MB_ENG_MBIST] = 1'b1;
+      force dut.eng_result[MB_ENG_MBIST*MB_RES_W+:MB_RES_W] = FROZEN_REC_FAILURE;
+    end
+    if (step == FROZEN_LEAD + offset + 1) begin
+      release dut.eng_done[MB_ENG_MBIST];
+      release dut.eng_result[MB_ENG_MBIST*MB_RES_W+:MB_RES_W];
+      // the failure is reported in the cycle after its done
+      reported = dut.rst_clk_n === 1'b1;
+    end
+    if (step == FROZEN_LEAD - 1) begin
+      @(negedge clk);
+      rst_n = 1'b0;
+    end
+    if (step == FROZEN_LEAD + FROZEN_HOLD) begin
+      @(negedge clk);
+      rst_n = 1'b1;
+    end
+  end
+  release dut.eng_busy[MB_ENG_LBIST];
+  note($sformatf("%s: reported before the internal reset %0d", what, reported));
+
+  // the model: a failure reported before the internal reset keeps its
+  // record and FIRST, and the recovery aborts the stages after it
+  tlm.interrupt(reported ? MB_STG_LOGIC : MB_STG_MEM, 1'b1);
+  tlm.warm_reset();
+  tlm.print_bank(what);
+  check_bank(what);
+  check_flt(what);
+
+  // FIRST and the stage record name the same failure, or neither does
+  rd(REG_FIRST, data);
+  if (data[31]) begin
+    check_eq({what, ": stage named by FIRST"}, data[2:0], MB_STG_MEM);
+    rd_check(REG_STAGE0 + 16'(4 * MB_STG_MEM), mb_tlm_pkg::record(MB_ST_FAIL, MB_UNIT_MBIST,
+             MB_CODE_MEM_FAIL, FROZEN_REC_ITEM), '1, {what, ": MEM record beside FIRST"});
+  end
+endtask
+
+task automatic test_frozen_record();
+  for (int offset = FROZEN_REC_FIRST; offset <= FROZEN_REC_LAST; offset++) frozen_record_trial(offset);
+endtask

@@ -85,6 +85,7 @@ module mb_reg_bank (
   wire                   seq_ok;
   integer                s;
   integer                k;
+  integer                f;
 
   // The status bits of a failure result are not kept, FIRST names the
   // stage instead.
@@ -205,9 +206,18 @@ module mb_reg_bank (
     end
   end
 
+  // FAILURE IN THE FROZEN CYCLES
+  // A stage failure that mb_seq reports in the two frozen cycles before the
+  // internal reset is kept in its stage record, or for IMG in the pending
+  // slot, as it is in FIRST. The recovery then leaves it, and FIRST never
+  // names a stage whose record reads ABORTED.
+  wire frz_rec = active_q && rec_wr_i && (rec_res_i[MB_RES_ST+:3] == MB_ST_FAIL);
+  wire frz_pend = active_q && pend_wr_i && (pend_res_i[MB_RES_ST+:3] == MB_ST_FAIL);
+
   // RETAINED FLOPS
-  // Nothing is written while the freeze is high, so the internal warm
-  // reset can assert without any write in flight.
+  // While the freeze is high only a stage failure is written (above and
+  // FIRST below). Each is a single load from mb_seq flops that the internal
+  // reset clears at a clock edge, so it cannot be torn.
   always @(posedge clk or negedge rst_ret_clk_n) begin
     if (!rst_ret_clk_n) begin
       run_q         <= {RUN_W{1'b0}};
@@ -235,12 +245,26 @@ module mb_reg_bank (
       abort_code_q  <= abort_code_d;
       pend_valid_q  <= pend_valid_d;
       pend_res_q    <= pend_res_d;
+    end else begin
+      if (frz_rec) begin
+        for (f = 0; f < MB_NUM_STAGES; f = f + 1) begin
+          if (rec_stage_i == f[STG_W-1:0]) begin
+            stage_q[f*MB_RES_W+:MB_RES_W] <= rec_res_i;
+          end
+        end
+        cur_q <= cur_stage_i;
+        if (rec_stage_i == MB_STG_IMG) begin
+          pend_valid_q <= 1'b0;
+        end
+      end
+      if (frz_pend) begin
+        pend_valid_q <= 1'b1;
+        pend_res_q   <= pend_res_i;
+      end
     end
   end
 
-  // A stage failure in the two frozen cycles before the internal reset
-  // still loads an empty FIRST. It is a single set from mb_seq flops that
-  // the internal reset clears at an edge, and the recovery does not use it.
+  // FIRST FAILURE
   always @(posedge clk or negedge rst_ret_clk_n) begin
     if (!rst_ret_clk_n) begin
       first_valid_q <= 1'b0;
