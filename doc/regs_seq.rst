@@ -138,6 +138,14 @@ return PSLVERR. Every register returns to its reset value on a warm reset.
      - Scheduler enabled
    * -
      -
+     - ``HUNG``
+     - [7:5]
+     - RO
+     - 0
+     - Bit 5 mb_mbist, bit 6 mb_lbist, bit 7 mb_crc: the engine is hung
+       and its ``busy`` is still high (see Hung engines)
+   * -
+     -
      - ``STAGE``
      - [10:8]
      - RO
@@ -313,6 +321,12 @@ hung, and is never started again, until its ``busy`` falls. ``eng_abort``
 stays high while it is hung, so an engine that is only late still stops
 at its next abort point. A late ``done`` is ignored, because the engine no
 longer has an owner.
+
+While mb_mbist, mb_lbist or mb_crc is hung, its bit of ``STATUS.HUNG``
+reads 1, although ``OWNER`` shows the engine free. The bit rises in the
+cycle in which the owner is cleared and falls in the cycle in which the
+engine's ``busy`` falls. A hang of mb_sup or mb_clk, which only a POST
+runs, shows in the fault record alone.
 
 A hang is a fatal fault. The fault source ``MB_SRC_WDOG`` raises an event
 with code ``MB_CODE_ENG_HUNG`` and item = engine (``MB_ENG_*``), in the

@@ -646,15 +646,16 @@ scheduler tests is because the small build has no scheduler.
      - A software logic run is stopped and the engine is then held busy
        at the top (busy forced high, done hidden). The hung-engine fault
        comes exactly 1,024 cycles after the first abort cycle, with the
-       engine as item and ``err_n_o`` low, and the owner is released. The
+       engine as item and ``err_n_o`` low, and the owner is released while
+       the engine's bit of the sequencer's ``STATUS.HUNG`` reads 1. The
        software key and the self-check key are refused with the hang
        fault. Every slice of a window is granted without a start and ends
        in the next cycle with the hang result, at the scheduler's usual
        spacing, and raises the hang fault again. A keyed POST records
        LOGIC as failed with the hung-engine code, and no start or
        isolation request reaches the engine. After the release a software
-       run and a slice work again. Both builds (the slices in the large
-       build).
+       run and a slice work again, and ``STATUS.HUNG`` reads 0. Both
+       builds (the slices in the large build).
      - Sequencer, Hung engines, Run arbiter and Scheduler handshake;
        Run-time scheduler, Windows and slices
    * - ``hung_crc``
@@ -663,8 +664,9 @@ scheduler tests is because the small build has no scheduler.
        replaces the watchdog event and goes to ``FIRST``. A software IMG
        key is refused with the hang fault, a keyed POST records IMG as
        failed with the hung-engine code, and the AHB port stays idle.
-       After the release a POST and a software run read the image. Both
-       builds.
+       ``STATUS.HUNG`` reads 0 before the hang and 1 while the reader is
+       held busy. After the release it reads 0, and a POST and a software
+       run read the image. Both builds.
      - Sequencer, Hung engines and Run arbiter; Records and codes
    * - ``frozen_fatal``
      - A fatal event (logic and memory sources) forced at the

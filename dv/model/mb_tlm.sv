@@ -196,6 +196,11 @@ package mb_tlm_pkg;
       flt_event(MB_SRC_WDOG, MB_CODE_ENG_HUNG, 8'(e));
     endfunction
 
+    // hung_status(): sequencer STATUS.HUNG, one bit each for mb_mbist, mb_lbist and mb_crc
+    function logic [2:0] hung_status();
+      return {eng_hung[MB_ENG_CRC], eng_hung[MB_ENG_LBIST], eng_hung[MB_ENG_MBIST]};
+    endfunction
+
     // engine_recover(engine): its busy has fallen
     function void engine_recover(int e);
       eng_hung[e]  = 1'b0;

@@ -197,6 +197,11 @@ task automatic hung_owner_check(input string what, input int e);
   rd_check(SEQ_OWNER, 32'h0, 32'h3 << (2 * e), {what, ": OWNER of the hung engine"});
 endtask
 
+// hung_status_check(what): the sequencer's STATUS.HUNG against the model
+task automatic hung_status_check(input string what);
+  rd_check(SEQ_STATUS, {24'd0, tlm.hung_status(), 5'd0}, 32'h0000_00E0, {what, ": seq STATUS.HUNG"});
+endtask
+
 // hung_keyed_post(what, enables): a keyed POST of the given stages, recorded against the model
 task automatic hung_keyed_post(input string what, input logic [4:0] enables);
   bit done;
@@ -231,12 +236,14 @@ task automatic test_hung_lbist();
   hung_arm[MB_ENG_LBIST] = 1'b1;
   lbt_sw_start('0);
   while (lbt_first_shift[dom] < 0) @(posedge clk);
+  hung_status_check("lbist running");
   clocks(20);
   run_key(MB_TGT_LBIST, KEY_STOP);
   hung_wait_event("lbist", MB_ENG_LBIST);
   tlm.engine_hang(MB_ENG_LBIST);
   clocks(20);
   hung_owner_check("lbist", MB_ENG_LBIST);
+  hung_status_check("lbist hung");
   rd_check(REG_STATUS, 32'hC, ST_SW_EVENTS, "lbist: SW_DONE and SW_FAIL after the release");
   wr(REG_STATUS, ST_SW_EVENTS);
   lbt.result = {MB_ST_ABORTED, MB_UNIT_LBIST, MB_CODE_NONE, 8'h00};
@@ -287,11 +294,13 @@ task automatic test_hung_lbist();
   check_eq("lbist: starts while held busy", hung_starts[MB_ENG_LBIST], 0);
   check_eq("lbist: isolation requests while held busy", hung_iso_rises, 0);
   check_flt("lbist hung POST", 1'b1);
+  hung_status_check("lbist hung POST");
 
   // release: software run, POST and slice work again
   hung_hold[MB_ENG_LBIST] = 1'b0;
   tlm.engine_recover(MB_ENG_LBIST);
   clocks(10);
+  hung_status_check("lbist released");
   lbt_sw_run("lbist after release");
   if (BUILD == 0) begin
     hung_quiet_clear();
@@ -329,6 +338,7 @@ task automatic test_hung_crc();
   tlm.eng_stuck[MB_ENG_CRC] = 1'b1;
   hung_arm[MB_ENG_CRC] = 1'b1;
   tlm.stg_en = 5'b10000;
+  hung_status_check("crc before its watchdog");
   seq_configure();
   post_start_key();
   tlm.post();
@@ -342,6 +352,7 @@ task automatic test_hung_crc();
   check_bank("crc watchdog");
   check_flt("crc watchdog");
   hung_owner_check("crc", MB_ENG_CRC);
+  hung_status_check("crc hung");
   wr(REG_STATUS, 32'h3);
 
   // software key refused with the hang fault, keyed POST fails IMG at its decision,
@@ -365,10 +376,13 @@ task automatic test_hung_crc();
   check_eq("crc: AHB transfer cycles while held busy", hung_ahb_cycles, 0);
   check_flt("crc keys refused");
 
+  hung_status_check("crc hung POST");
+
   // release: the POST and a software run read the image again
   hung_hold[MB_ENG_CRC] = 1'b0;
   tlm.engine_recover(MB_ENG_CRC);
   clocks(10);
+  hung_status_check("crc released");
   tlm.set_engine(MB_STG_IMG, MB_ST_PASS, MB_UNIT_CRC, MB_CODE_NONE, 8'd0,
                  mb_tlm_pkg::img_cycles(image.len / 4, 0));
   hung_keyed_post("crc POST after release", 5'b10000);

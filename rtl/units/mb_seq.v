@@ -287,9 +287,11 @@ module mb_seq #(
 
   // A stage watchdog takes the source first and a waiting hang report
   // follows. The cause stays high while a hung engine is still busy.
+  wire [4:0] eng_held = eng_hung & eng_busy_i;
+
   assign hung_take      = hung_evt && !stage_wdog_evt;
   assign wdog_evt_o     = stage_wdog_evt || hung_evt;
-  assign wdog_cause_o   = wdog_evt_o || |(eng_hung & eng_busy_i);
+  assign wdog_cause_o   = wdog_evt_o || |eng_held;
   assign wdog_code_o    = stage_wdog_evt ? MB_CODE_WDOG : MB_CODE_ENG_HUNG;
   assign wdog_item_o    = stage_wdog_evt ? stage_wdog_item : hung_item;
 
@@ -299,7 +301,7 @@ module mb_seq #(
     rec_mask,
     5'd0,
     cur_stage_o,
-    3'd0,
+    eng_held[MB_ENG_CRC:MB_ENG_MBIST],
     sched_en_o,
     clk_degraded_o,
     post_pass_o,
