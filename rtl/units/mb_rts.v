@@ -424,6 +424,17 @@ module mb_rts #(
   reg rts_slices_wrap_q;
   reg rts_preempts_wrap_q;
 
+  // Next {wrap flag, count} of a split count
+  function [CNT_W:0] split_count;
+    input [CNT_W-1:0] count;
+    input wrap;
+    begin
+      split_count[HALF_W-1:0] = count[HALF_W-1:0] + 1'b1;
+      split_count[CNT_W-1:HALF_W] = wrap ? count[CNT_W-1:HALF_W] + 1'b1 : count[CNT_W-1:HALF_W];
+      split_count[CNT_W] = count[HALF_W-1:0] == HALF_LAST;
+    end
+  endfunction
+
   always @(posedge clk or negedge rst_clk_n) begin
     if (!rst_clk_n) begin
       rts_busy_q          <= 1'b0;
@@ -445,18 +456,10 @@ module mb_rts #(
       rts_slice_evt_q   <= rts_gnt_i;
       rts_preempt_evt_q <= rts_done_i && (rts_result_i[MB_RES_ST+:3] == MB_ST_ABORTED);
       if (rts_slice_evt_q) begin
-        rts_slices_q[HALF_W-1:0] <= rts_slices_q[HALF_W-1:0] + 1'b1;
-        rts_slices_wrap_q <= rts_slices_q[HALF_W-1:0] == HALF_LAST;
-        if (rts_slices_wrap_q) begin
-          rts_slices_q[CNT_W-1:HALF_W] <= rts_slices_q[CNT_W-1:HALF_W] + 1'b1;
-        end
+        {rts_slices_wrap_q, rts_slices_q} <= split_count(rts_slices_q, rts_slices_wrap_q);
       end
       if (rts_preempt_evt_q) begin
-        rts_preempts_q[HALF_W-1:0] <= rts_preempts_q[HALF_W-1:0] + 1'b1;
-        rts_preempts_wrap_q <= rts_preempts_q[HALF_W-1:0] == HALF_LAST;
-        if (rts_preempts_wrap_q) begin
-          rts_preempts_q[CNT_W-1:HALF_W] <= rts_preempts_q[CNT_W-1:HALF_W] + 1'b1;
-        end
+        {rts_preempts_wrap_q, rts_preempts_q} <= split_count(rts_preempts_q, rts_preempts_wrap_q);
       end
       if (rts_done_i) begin
         rts_last_res_q   <= rts_result_i;
