@@ -110,6 +110,7 @@ module mb_mbist_lane #(
   wire                  any_pend;
   wire    [       15:0] ops_pad;
   wire    [        1:0] op_code;
+  wire    [        7:0] slot_code;
 
   reg                   issue;
   reg                   issue_we;
@@ -119,6 +120,21 @@ module mb_mbist_lane #(
   reg     [   OP_W-1:0] issue_op;
 
   integer               i;
+
+  // Transparent slot operations, {issue, we, inv, cmp, cap, op}
+  function [7:0] slot_issue;
+    input [SLOT_W-1:0] slot;
+    begin
+      case (slot)
+        SLOT_READ:  slot_issue = {5'b1_0001, 3'd0};
+        SLOT_WINV:  slot_issue = {5'b1_1100, 3'd1};
+        SLOT_RINV:  slot_issue = {5'b1_0110, 3'd2};
+        SLOT_WORIG: slot_issue = {5'b1_1000, 3'd3};
+        SLOT_LAST:  slot_issue = {5'b1_0010, 3'd4};
+        default:    slot_issue = 8'd0;
+      endcase
+    end
+  endfunction
 
   // ELEMENT DECODE
   assign elem_next = elem_q + 1'b1;
@@ -157,6 +173,8 @@ module mb_mbist_lane #(
   assign fin_o     = (state_q == ST_FIN);
 
   // OPERATION ISSUE
+  assign slot_code = slot_issue(slot_q);
+
   always @(*) begin
     issue     = 1'b0;
     issue_we  = 1'b0;
@@ -166,36 +184,10 @@ module mb_mbist_lane #(
     issue_op  = op_q;
     if (state_q == ST_RUN && !abort_i) begin
       if (trn_q) begin
-        case (slot_q)
-          SLOT_READ: begin
-            issue     = 1'b1;
-            issue_cap = 1'b1;
-            issue_op  = 3'd0;
-          end
-          SLOT_WINV: begin
-            issue     = 1'b1;
-            issue_we  = 1'b1;
-            issue_inv = 1'b1;
-            issue_op  = 3'd1;
-          end
-          SLOT_RINV: begin
-            issue     = 1'b1;
-            issue_inv = 1'b1;
-            issue_cmp = 1'b1;
-            issue_op  = 3'd2;
-          end
-          SLOT_WORIG: begin
-            issue    = 1'b1;
-            issue_we = 1'b1;
-            issue_op = 3'd3;
-          end
-          SLOT_LAST: begin
-            issue     = 1'b1;
-            issue_cmp = 1'b1;
-            issue_op  = 3'd4;
-          end
-          default: issue = 1'b0;
-        endcase
+        {issue, issue_we, issue_inv, issue_cmp, issue_cap} = slot_code[7:3];
+        if (issue) begin
+          issue_op = slot_code[2:0];
+        end
       end else if (!elem_pause) begin
         issue     = 1'b1;
         issue_we  = op_code[1];
