@@ -70,6 +70,7 @@ module mb_crc #(
   localparam [31:0] CRC_INIT = 32'hFFFF_FFFF;
   localparam [31:0] CRC_POLY_REFLECTED = 32'hEDB8_8320;
   localparam [32:0] ADDR_SPACE_END = 33'h1_0000_0000;
+  localparam integer OPEN_W = 32 + 2 + WORDS_W + 3 + 4;  // {haddr, htrans, left, hburst, beats}
 
   // AHB CODES
   localparam [1:0] HTRANS_IDLE = 2'b00;
@@ -160,6 +161,25 @@ module mb_crc #(
         value = value[0] ? ((value >> 1) ^ CRC_POLY_REFLECTED) : (value >> 1);
       end
       crc32_word = value;
+    end
+  endfunction
+
+  // Address phase of the NONSEQ beat that opens a burst at addr with words
+  // still to read. An INCR16 burst must start 64-byte aligned and have
+  // sixteen words to read.
+  function [OPEN_W-1:0] burst_open;
+    input [31:0] addr;
+    input [WORDS_W-1:0] words;
+    reg incr16;
+    begin
+      incr16 = (addr[5:0] == 6'd0) && (words >= WORDS_BURST);
+      burst_open = {
+        addr,
+        HTRANS_NONSEQ,
+        words - 1'b1,
+        incr16 ? HBURST_INCR16 : HBURST_SINGLE,
+        incr16 ? BEATS_INCR16 : 4'd0
+      };
     end
   endfunction
 
@@ -259,32 +279,16 @@ module mb_crc #(
       crc_halt_q   <= 1'b0;
     end else begin
       if (crc_start && !crc_cfg_bad) begin
-        crc_halt_q   <= 1'b0;
-        crc_haddr_q  <= crc_base_q;
-        crc_htrans_q <= HTRANS_NONSEQ;
-        crc_left_q   <= crc_words - 1'b1;
-        if ((crc_base_q[5:0] == 6'd0) && (crc_words >= WORDS_BURST)) begin
-          crc_hburst_q <= HBURST_INCR16;
-          crc_beats_q  <= BEATS_INCR16;
-        end else begin
-          crc_hburst_q <= HBURST_SINGLE;
-          crc_beats_q  <= 4'd0;
-        end
+        crc_halt_q <= 1'b0;
+        {crc_haddr_q, crc_htrans_q, crc_left_q, crc_hburst_q, crc_beats_q} <=
+            burst_open(crc_base_q, crc_words);
       end else if (crc_err_first) begin
         // Drop whatever waits in the address phase, as the second error cycle must be IDLE.
         crc_htrans_q <= HTRANS_IDLE;
       end else if (crc_err_second) begin
         if (crc_retry) begin
-          crc_haddr_q  <= crc_restart_addr_q;
-          crc_htrans_q <= HTRANS_NONSEQ;
-          crc_left_q   <= crc_restart_words_q - 1'b1;
-          if ((crc_restart_addr_q[5:0] == 6'd0) && (crc_restart_words_q >= WORDS_BURST)) begin
-            crc_hburst_q <= HBURST_INCR16;
-            crc_beats_q  <= BEATS_INCR16;
-          end else begin
-            crc_hburst_q <= HBURST_SINGLE;
-            crc_beats_q  <= 4'd0;
-          end
+          {crc_haddr_q, crc_htrans_q, crc_left_q, crc_hburst_q, crc_beats_q} <=
+              burst_open(crc_restart_addr_q, crc_restart_words_q);
         end else if (crc_stop) begin
           crc_halt_q <= 1'b1;
         end
@@ -300,15 +304,8 @@ module mb_crc #(
           crc_htrans_q <= HTRANS_IDLE;
           crc_halt_q   <= 1'b1;
         end else begin
-          crc_haddr_q  <= crc_haddr_next;
-          crc_htrans_q <= HTRANS_NONSEQ;
-          crc_left_q   <= crc_left_q - 1'b1;
-          if ((crc_haddr_next[5:0] == 6'd0) && (crc_left_q >= WORDS_BURST)) begin
-            crc_hburst_q <= HBURST_INCR16;
-            crc_beats_q  <= BEATS_INCR16;
-          end else begin
-            crc_hburst_q <= HBURST_SINGLE;
-          end
+          {crc_haddr_q, crc_htrans_q, crc_left_q, crc_hburst_q, crc_beats_q} <=
+              burst_open(crc_haddr_next, crc_left_q);
         end
       end
     end
