@@ -477,5 +477,6 @@ package mb_tlm_pkg;
 `include "mb_tlm_lbist.svh"
 `include "mb_tlm_post.svh"
   `include "mb_tlm_eng.svh"
+  `include "mb_tlm_regs.svh"
 
 endpackage
