@@ -29,6 +29,7 @@
 `include "tb_tests_post.svh"
 `include "tb_tests_safety.svh"
 `include "test_service.svh"
+`include "test_regs.svh"
 
 // TEST SELECTION
 task automatic run_test(input string name);
@@ -54,6 +55,8 @@ task automatic run_test(input string name);
     `TB_TEST(cover_mbist_regs)
     `TB_TEST(cover_mbist_ucode)
     `TB_TEST(cover_config_regs)
+    `TB_TEST(regs_reset)
+    `TB_TEST(regs_walk)
   join
   if (!found) run_test_eng(name, found);
   if (!found) run_test_safety(name, found);

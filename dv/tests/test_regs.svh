@@ -1,0 +1,182 @@
+// REGISTER MAP OF EVERY WINDOW
+mb_tlm_pkg::mb_tlm_regs reg_map;
+logic [31:0] reg_value[$];  // value each register of reg_map holds now
+
+// The tables of windows 6 and 7 reset to the program of the reference
+// 200-flop case, whatever chain length the testbench has.
+task automatic regs_setup();
+  mb_tlm_pkg::mb_tlm_lbist tables;
+  string error;
+  bit loaded;
+  string path;
+  path = lbt_case_path((BUILD == 1) ? "reset_small_l200" : "reset_l200");
+  tables = new(BUILD);
+  loaded = tables.load_case(path, error);
+  check(loaded, $sformatf("reset tables from %s: %s", path, error));
+  reg_map = new(BUILD, tables);
+  reg_value.delete();
+  foreach (reg_map.regs[i]) reg_value.push_back(reg_map.regs[i].reset);
+  figure("registers_in_map", reg_map.regs.size());
+  figure("unused_offsets_in_map", reg_map.holes.size());
+endtask
+
+// regs_read(i, what): reads register i and compares its known bits
+task automatic regs_read(input int i, input string what);
+  mb_tlm_pkg::reg_desc_t desc;
+  logic [31:0] data;
+  logic err;
+  desc = reg_map.regs[i];
+  apb.read(desc.addr, data, err);
+  tb_checks++;
+  if (desc.read_error) begin
+    if (err !== 1'b1 || data !== '0)
+      fail($sformatf("%s: %s (0x%04h) read 0x%08h with PSLVERR %b, expected zero with PSLVERR",
+                     what, desc.name, desc.addr, data, err));
+    return;
+  end
+  if (err !== 1'b0) fail($sformatf("%s: %s (0x%04h) read with PSLVERR", what, desc.name, desc.addr));
+  if ((data & desc.known) !== (reg_value[i] & desc.known))
+    fail($sformatf("%s: %s (0x%04h) reads 0x%08h, expected 0x%08h (bits 0x%08h compared)", what,
+                   desc.name, desc.addr, data, reg_value[i], desc.known));
+endtask
+
+task automatic regs_read_all(input string what);
+  foreach (reg_map.regs[i]) regs_read(i, what);
+endtask
+
+// regs_write(i, value): privileged full-word write, and the model follows
+task automatic regs_write(input int i, input logic [31:0] value);
+  mb_tlm_pkg::reg_desc_t desc;
+  logic err;
+  desc = reg_map.regs[i];
+  apb.write_err(desc.addr, value, PROT_PRIV, err);
+  check(err === 1'b0, $sformatf("write of %s (0x%04h): PSLVERR", desc.name, desc.addr));
+  if (desc.writable != 0) reg_value[i] = reg_map.stored(desc, value);
+endtask
+
+// Contents without a reset value are taken as read, once.
+task automatic regs_take_stale();
+  logic [31:0] data;
+  logic err;
+  foreach (reg_map.regs[i]) begin
+    if (reg_map.regs[i].stale) begin
+      apb.read(reg_map.regs[i].addr, data, err);
+      reg_value[i] = data;
+    end
+  end
+endtask
+
+// Unused offsets read zero without an error and keep nothing.
+task automatic regs_holes(input string what);
+  logic [31:0] data;
+  logic err;
+  foreach (reg_map.holes[h]) begin
+    apb.write_err(reg_map.holes[h], 32'hFFFF_FFFF, PROT_PRIV, err);
+    check(err === 1'b0, $sformatf("%s: write of unused offset 0x%04h with PSLVERR", what,
+                                  reg_map.holes[h]));
+    apb.read(reg_map.holes[h], data, err);
+    check(err === 1'b0 && data === '0, $sformatf(
+          "%s: unused offset 0x%04h read 0x%08h with PSLVERR %b", what, reg_map.holes[h], data, err));
+  end
+endtask
+
+// Unmapped windows give PSLVERR both ways, read zero and alias no window.
+task automatic regs_unmapped(input string what);
+  logic [31:0] data;
+  logic err;
+  for (int w = reg_map.first_unmapped; w < 16; w++) begin
+    foreach (reg_map.regs[i]) begin
+      logic [15:0] addr;
+      if (reg_map.regs[i].writable == 0) continue;
+      addr = 16'(w << 12) | (reg_map.regs[i].addr & 16'h0FFF);
+      if (addr[15:12] != 4'(w)) continue;
+      apb.write_err(addr, ~reg_value[i], PROT_PRIV, err);
+      check(err === 1'b1, $sformatf("%s: write to unmapped 0x%04h without PSLVERR", what, addr));
+      apb.read(addr, data, err);
+      check(err === 1'b1 && data === '0, $sformatf(
+            "%s: unmapped 0x%04h read 0x%08h with PSLVERR %b", what, addr, data, err));
+      break;
+    end
+  end
+endtask
+
+// RESET VALUES, UNUSED OFFSETS AND UNMAPPED WINDOWS
+task automatic test_regs_reset();
+  power_on_reset();
+  regs_setup();
+  clocks(200);
+  regs_take_stale();
+  regs_read_all("after the power-on reset");
+
+  regs_holes("unused offsets");
+  regs_unmapped("unmapped windows");
+  regs_read_all("after writes to unused offsets and unmapped windows");
+
+  // every writable field back to its reset value on a warm reset
+  foreach (reg_map.regs[i]) begin
+    if (reg_map.regs[i].writable != 0) regs_write(i, ~reg_map.regs[i].reset);
+  end
+  regs_read_all("written with the inverted reset values");
+  warm_reset(6, 200);
+  foreach (reg_map.regs[i]) reg_value[i] = reg_map.regs[i].stale ? reg_value[i] :
+      reg_map.regs[i].reset;
+  regs_read_all("after a warm reset");
+
+  check_flt("end of regs_reset");
+  check(irq === 1'b0, "irq_o high after the register sweeps");
+endtask
+
+// WALKING ONES AND ZEROS
+// Every writable register takes a one and a zero walked through all 32
+// bits, so stuck, shorted and reserved bits show. Read-only and
+// write-one-to-clear registers take all ones and all zeros.
+task automatic test_regs_walk();
+  logic [31:0] unique_value;
+  int unsigned walked;
+
+  power_on_reset();
+  regs_setup();
+  clocks(200);
+  regs_take_stale();
+  walked = 0;
+
+  foreach (reg_map.regs[i]) begin
+    mb_tlm_pkg::reg_desc_t desc;
+    desc = reg_map.regs[i];
+    if (desc.writable != 0) begin
+      for (int b = 0; b < 32; b++) begin
+        regs_write(i, 32'h1 << b);
+        regs_read(i, $sformatf("walking one, bit %0d", b));
+      end
+      for (int b = 0; b < 32; b++) begin
+        regs_write(i, ~(32'h1 << b));
+        regs_read(i, $sformatf("walking zero, bit %0d", b));
+      end
+      regs_write(i, desc.reset);
+      regs_read(i, "reset value written back");
+      walked++;
+    end else begin
+      regs_write(i, 32'hFFFF_FFFF);
+      regs_read(i, "read-only after writing ones");
+      regs_write(i, 32'h0000_0000);
+      regs_read(i, "read-only after writing zeros");
+    end
+  end
+  figure("registers_walked", walked);
+
+  // a value of its own in every writable register, read back after all
+  // are written, so two registers that share flops show
+  foreach (reg_map.regs[i]) begin
+    if (reg_map.regs[i].writable == 0) continue;
+    unique_value = {reg_map.regs[i].addr, ~reg_map.regs[i].addr} ^ 32'(i * 32'h9E37_79B9);
+    // a key field gets a stop, which finds nothing to stop
+    if (reg_map.regs[i].addr == REG_RUN_CTRL || reg_map.regs[i].addr == REG_SELFCHK)
+      unique_value[3:0] = KEY_STOP;
+    regs_write(i, unique_value);
+  end
+  regs_read_all("a value of its own in every register");
+
+  check_flt("end of regs_walk");
+  check(err_n === 1'b1, "err_n_o low after the register sweeps");
+  check(irq === 1'b0, "irq_o high after the register sweeps");
+endtask
