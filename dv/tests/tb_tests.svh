@@ -30,6 +30,7 @@
 `include "tb_tests_safety.svh"
 `include "test_service.svh"
 `include "test_regs.svh"
+`include "test_sources.svh"
 
 // TEST SELECTION
 task automatic run_test(input string name);
@@ -57,6 +58,9 @@ task automatic run_test(input string name);
     `TB_TEST(cover_config_regs)
     `TB_TEST(regs_reset)
     `TB_TEST(regs_walk)
+    `TB_TEST(flt_sources)
+    `TB_TEST(flt_sources_engines)
+    `TB_TEST(flt_sources_rts)
   join
   if (!found) run_test_eng(name, found);
   if (!found) run_test_safety(name, found);
