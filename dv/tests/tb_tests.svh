@@ -31,6 +31,7 @@
 `include "test_service.svh"
 `include "test_regs.svh"
 `include "test_sources.svh"
+`include "test_bank_points.svh"
 
 // TEST SELECTION
 task automatic run_test(input string name);
@@ -61,6 +62,7 @@ task automatic run_test(input string name);
     `TB_TEST(flt_sources)
     `TB_TEST(flt_sources_engines)
     `TB_TEST(flt_sources_rts)
+    `TB_TEST(bank_warm_points)
   join
   if (!found) run_test_eng(name, found);
   if (!found) run_test_safety(name, found);
