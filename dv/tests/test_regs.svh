@@ -180,3 +180,85 @@ task automatic test_regs_walk();
   check(err_n === 1'b1, "err_n_o low after the register sweeps");
   check(irq === 1'b0, "irq_o high after the register sweeps");
 endtask
+
+// EVENT BITS OF WINDOW 0 AND THEIR INTERRUPT ENABLES
+// Every event bit is set by its own run, each enable alone raises irq_o
+// for its bit only, and the bits clear one at a time.
+task automatic test_regs_status_irq();
+  logic [31:0] data;
+  logic err;
+  logic [7:0] remaining;
+
+  power_on_reset();
+  engines_setup();
+  rd_check(REG_STATUS, 32'h0, '1, "STATUS after reset");
+
+  // level bits while a POST and a software run are busy
+  wr(SEQ_STG_EN, 32'h0000_0010);
+  wr(SEQ_WDOG0 + 16'(4 * MB_STG_IMG), 32'd2_000);
+  post_start_key();
+  clocks(20);
+  rd_check(REG_STATUS, 32'h1 << ST_POST_BUSY, 32'h000F_0000, "STATUS.POST_BUSY in a POST");
+  wr(REG_STATUS, 32'h000F_0000);
+  rd_check(REG_STATUS, 32'h1 << ST_POST_BUSY, 32'h000F_0000, "POST_BUSY after writing ones");
+  run_key(MB_TGT_POST, KEY_STOP);
+  wait_seq_idle(3_000, "stopped POST");
+  wr(REG_STATUS, 32'h0000_00FF);
+  run_key(MB_TGT_IMG);
+  clocks(20);
+  rd_check(REG_STATUS, 32'h1 << ST_SW_BUSY, 32'h000F_0000, "STATUS.SW_BUSY in an IMG run");
+
+  // BUSY_REFUSED, then SW_DONE and SW_FAIL from the stopped run
+  run_key(MB_TGT_IMG);
+  clocks(4);
+  run_key(MB_TGT_IMG, KEY_STOP);
+  clocks(60);
+  rd_check(REG_STATUS, 32'h0000_004C, '1, "refused and stopped IMG runs");
+
+  // POST_DONE and POST_FAIL from a SUP stage without an entry
+  wr(SUP_ORDER_REG, 32'h0);
+  wr(SEQ_STG_EN, 32'h0000_0001);
+  post_start_key();
+  clocks(60);
+  rd_check(REG_STATUS, 32'h0000_004F, '1, "failed POST");
+
+  // CHK_DONE and CHK_FAIL from a self-check with fault insertion
+  wr(REG_SELFCHK, {27'd0, 1'b1, MB_KEY_START});
+  clocks(80);
+  rd_check(REG_STATUS, 32'h0000_007F, '1, "failed self-check");
+
+  // ACCESS_ERR
+  apb.write_err(REG_IRQ_EN, 32'h0000_00FF, PROT_USER, err);
+  rd_check(REG_STATUS, 32'h0000_00FF, '1, "every event bit set");
+  rd_check(REG_IRQ_EN, 32'h0, '1, "IRQ_EN after an unprivileged write");
+
+  // each enable alone; the fault collector's enables stay clear
+  wr(FLT_IRQ_EN, 32'h0);
+  clocks(2);
+  check(irq === 1'b0, "irq_o high with every enable clear");
+  for (int b = 0; b < 8; b++) begin
+    wr(REG_IRQ_EN, 32'h1 << b);
+    clocks(2);
+    check(irq === 1'b1, $sformatf("irq_o low with STATUS bit %0d enabled", b));
+  end
+  wr(REG_IRQ_EN, 32'h0);
+  clocks(2);
+  check(irq === 1'b0, "irq_o high after IRQ_EN cleared");
+
+  // one clear at a time, with every bit enabled
+  wr(REG_IRQ_EN, 32'h0000_00FF);
+  remaining = 8'hFF;
+  for (int b = 0; b < 8; b++) begin
+    wr(REG_STATUS, 32'h1 << b);
+    remaining[b] = 1'b0;
+    rd_check(REG_STATUS, {24'd0, remaining}, 32'h0000_00FF, $sformatf("STATUS after clearing bit %0d",
+             b));
+    check(irq === (remaining != 0), $sformatf("irq_o %b after clearing bit %0d", irq, b));
+    wr(REG_IRQ_EN, {24'd0, ~remaining});
+    clocks(2);
+    check(irq === 1'b0, $sformatf("irq_o high with only the cleared bits 0 to %0d enabled", b));
+    wr(REG_IRQ_EN, 32'h0000_00FF);
+  end
+  clocks(2);
+  check(irq === 1'b0, "irq_o high with every event bit clear");
+endtask
