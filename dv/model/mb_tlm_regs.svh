@@ -312,7 +312,7 @@ class mb_tlm_regs;
     gaps[8] = '{12'h01C, 12'h100};
     gaps[9] = '{12'h028, 12'h03C, 12'h050, 12'h0C0, 12'h180};
     for (int w = 0; w < first_unmapped; w++) begin
-      foreach (gaps[w][i]) holes.push_back(16'(w << 12) | 16'(gaps[w][i]));
+      for (int i = 0; i < gaps[w].size(); i++) holes.push_back(16'(w << 12) | 16'(gaps[w][i]));
       holes.push_back(16'(w << 12) | 16'hFFC);
     end
     foreach (regs[i]) begin
