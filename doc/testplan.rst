@@ -96,6 +96,13 @@ acknowledge, that a domain reset lasts 1 to 32 cycles and reaches only a
 clamped domain, and that the clamps fall only after a whole reset pulse
 inside them.
 
+The model also holds the register map of windows 0 to 9: every
+register's reset value, writable and write-one-to-clear bits, the bits
+that have no fixed value while a unit is idle (clock counts, the loading
+flag, stale log entries) and the read-back rules of stage parents and the
+scheduler's word count. The logic-test tables take their reset values
+from the LBIST model's reference case for 200-flop chains.
+
 The engine tests add a model of each engine they run (supply digest,
 clock monitor, memory test, logic test and image reader) to ``mb_tlm``,
 and monitors at the ADC, AHB, macro and isolation ports. The scheduler
@@ -217,6 +224,63 @@ scheduler tests is because the small build has no scheduler.
        faults, counts and the cycle window against the model. Both
        builds
      - Sequencer, Normal operation and Watchdogs
+   * - ``regs_reset``
+     - Every register of every window after the power-on reset, including
+       the rails, clocks, domains and log entries a build does not have.
+       Writes of ones to every unused offset (gaps, the last word of each
+       window, and each register's offset with bit 10 or 11 flipped) and
+       to the unmapped windows, after which every register still holds
+       its reset value. Every writable field written inverted and
+       returned to reset by a warm reset. Both builds
+     - Register tables of every unit; APB slave and window 0, Window map
+   * - ``regs_walk``
+     - A one and a zero walked through all 32 bits of every writable
+       register, so that reserved bits read zero, read-only registers
+       written with ones and zeros, and then a value of its own in every
+       writable register read back after all are written. Both builds
+     - Register tables of every unit
+   * - ``regs_status_irq``
+     - Each event bit of window 0 set by its own run, the ``POST_BUSY``
+       and ``SW_BUSY`` levels, ``irq_o`` from each enable alone, and
+       the bits cleared one at a time. Both builds
+     - APB slave and window 0, STATUS and interrupt
+   * - ``flt_sources``
+     - The access, busy, image (CRC and bus), image configuration,
+       watchdog, supply configuration, memory configuration (microcode
+       and budget), logic configuration (no domain, zero seed), self-check
+       and logic (isolation time-out, run time-out, diagnostic compare)
+       sources, each provoked at the ports. Status, first fault (source,
+       code, item), counts, ``err_n_o`` at most 4 cycles after a fatal
+       event and never for a non-fatal one, ``irq_o`` and the clear. Both
+       builds
+     - Records and codes; Fault collector; R2-3
+   * - ``flt_sources_engines``
+     - The same checks for a clock configuration error, a ready time-out
+       that leaves CLK DEGRADED (clear refused until the clock is off), a
+       drift alarm, a stuck memory cell with one event per log entry, and
+       supply failures by time-out, low and high rail whose cause holds
+       until a passing run. Both builds
+     - Records and codes; Fault collector; Clock monitor, Fatal flop and
+       fault events
+   * - ``flt_sources_rts``
+     - A memory item that no window serves misses its period, with the
+       clear refused while it is late and taken once it is disabled, and
+       the software key and self-check refused while the scheduler runs
+     - Run-time scheduler, Period-miss fault; Sequencer, Run arbiter
+   * - ``flt_hung_ports``
+     - A late acknowledge held for 3,000 cycles with a stop swept across
+       the handshake, until the logic engine waits on it past the abort
+       limit. The hang code 1,024 cycles after the abort, the refused
+       software key, the clear once the engine ends, and a self-check
+       afterwards. Both builds
+     - Sequencer, Hung engines; Logic self-test, Isolation
+   * - ``bank_warm_points``
+     - Warm reset while MEM runs, after MEM has recorded its failure, with
+       IMG in the pending slot, twice back to back, after the last
+       record, after a keyed clear in mid-run and in each of the six
+       cycles after the POST key. The recovered bank against the model,
+       and a following POST moving it into ``PREV``. Both builds
+     - Result bank, Recovery after a warm reset
    * - ``sup_post_pass``
      - SUP stage on the reference configuration, every rail with 96-cycle
        conversions. Checks the record, the registers, the number and
@@ -781,5 +845,12 @@ Open items
   signature.
 - ``lbist_timeline`` fails in both builds. Its gap checks disagree with
   the design, while signatures, counts and the exit path are right.
+- ``regs_reset`` and ``regs_walk`` fail in both builds. Every ``RECORD``
+  register of window 6 keeps bits [31:26], which the register table
+  leaves unused, so they must read zero.
+- After a keyed clear in mid-run and a warm reset, the bank rules do not
+  say whether ``ABORT.STAGE`` takes the stage that was running or the
+  lowest cleared record. The design gives the running stage (MEM), and
+  ``bank_warm_points`` accepts either and prints the value.
 - Line and branch coverage has been measured only over the control-path
   tests.
