@@ -249,7 +249,9 @@ scheduler tests is because the small build has no scheduler.
        watchdog, supply configuration, memory configuration (microcode
        and budget), logic configuration (no domain, zero seed), self-check
        and logic (isolation time-out, run time-out, diagnostic compare)
-       sources, each provoked at the ports. Status, first fault (source,
+       sources, each provoked at the ports, with the logic configuration
+       codes for a diagnostic run, run mode 3 and a continue of a lane
+       that software never used. Status, first fault (source,
        code, item), counts, ``err_n_o`` at most 4 cycles after a fatal
        event and never for a non-fatal one, ``irq_o`` and the clear. Both
        builds
@@ -257,7 +259,8 @@ scheduler tests is because the small build has no scheduler.
    * - ``flt_sources_engines``
      - The same checks for a clock configuration error, a ready time-out
        that leaves CLK DEGRADED (clear refused until the clock is off), a
-       drift alarm, a stuck memory cell with one event per log entry, and
+       drift alarm, a loss and a band failure in monitoring, a lock
+       time-out, a stuck memory cell with one event per log entry, and
        supply failures by time-out, low and high rail whose cause holds
        until a passing run. Both builds
      - Records and codes; Fault collector; Clock monitor, Fatal flop and

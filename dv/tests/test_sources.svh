@@ -235,6 +235,28 @@ task automatic test_flt_sources();
   wr(LBT_SEED + 16'(4 * (MB_NDOM - 1)), 32'h1234_5679);
   check(iso_req === '0, "isolation requested by runs refused at start");
 
+  // LOGIC_CFG: a diagnostic run without an interval limit, run mode 3, and
+  // a continue on a lane that software never used
+  src_arm(MB_SRC_LOGIC_CFG);
+  wr(LBT_RUN_CFG, 32'h1);
+  src_key(MB_TGT_LBIST, LBT_DIAG);
+  src_wait("logic_cfg_diag", MB_SRC_LOGIC_CFG, 60);
+  src_check("logic_cfg_diag", MB_SRC_LOGIC_CFG, MB_CODE_LB_CFG_DIAG, 8'd0);
+  src_clear("logic_cfg_diag", MB_SRC_LOGIC_CFG);
+
+  src_arm(MB_SRC_LOGIC_CFG);
+  src_key(MB_TGT_LBIST, 6'b000011);
+  src_wait("logic_cfg_mode", MB_SRC_LOGIC_CFG, 60);
+  src_check("logic_cfg_mode", MB_SRC_LOGIC_CFG, MB_CODE_LB_CFG, 8'd0);
+  src_clear("logic_cfg_mode", MB_SRC_LOGIC_CFG);
+
+  src_arm(MB_SRC_LOGIC_CFG);
+  src_key(MB_TGT_LBIST, LBT_CONTINUE);
+  src_wait("logic_cfg_owner", MB_SRC_LOGIC_CFG, 60);
+  src_check("logic_cfg_owner", MB_SRC_LOGIC_CFG, MB_CODE_LB_CFG_OWNER, 8'd0);
+  src_clear("logic_cfg_owner", MB_SRC_LOGIC_CFG);
+  check(iso_req === '0, "isolation requested by runs refused at start");
+
   // SELFCHK: the compare self-check with fault insertion
   src_arm(MB_SRC_SELFCHK);
   wr(LBT_RUN_CFG, 32'h1);
@@ -345,6 +367,44 @@ task automatic test_flt_sources_engines();
            MB_ST_PASS}, '1, "clk_drift: CLK record");
   src_clear_refused("clk_drift: clock still drifting", MB_SRC_CLK_DRIFT);
   wr(FLT_IRQ_EN, 32'h0);
+
+  // CLK in monitoring: the drifting clock stops (loss), then a restarted
+  // clock that passed slows to half its rate (band)
+  src_arm(MB_SRC_CLK);
+  clkm_stop(SRC_CLOCK);
+  src_wait("clk_loss", MB_SRC_CLK, 2_000);
+  src_check("clk_loss", MB_SRC_CLK, MB_CODE_CLK_LOSS, 8'(SRC_CLOCK));
+  wr(clkm_reg(CLKM_CFG0, SRC_CLOCK), 32'h0);
+  clocks(3_000);
+  src_clear("clk_loss", MB_SRC_CLK);
+
+  src_arm(MB_SRC_CLK);
+  clkm_source(SRC_CLOCK, 20.0);
+  wr(clkm_reg(CLKM_CFG0, SRC_CLOCK), 32'h1);
+  wr(clkm_reg(CLKM_EXPECT0, SRC_CLOCK), 32'd400);
+  src_post("clk_band", 5'b00010, 40_000);
+  rd_check(REG_STAGE0 + 16'(4 * MB_STG_CLK), {8'd0, 8'd0, MB_CODE_NONE, MB_UNIT_CLK, 1'b0,
+           MB_ST_PASS}, '1, "clk_band: CLK record");
+  mclk_command(SRC_CLOCK, MCLK_PERIOD, 40.0);
+  src_wait("clk_band", MB_SRC_CLK, 3_000);
+  src_check("clk_band", MB_SRC_CLK, MB_CODE_CLK_BAND, 8'(SRC_CLOCK));
+  wr(clkm_reg(CLKM_CFG0, SRC_CLOCK), 32'h0);
+  clocks(3_000);
+  src_clear("clk_band", MB_SRC_CLK);
+
+  // CLK: a PLL clock whose lock never comes
+  src_arm(MB_SRC_CLK);
+  clkm_source(SRC_CLOCK, 20.0, 0.0, CLKM_NEVER_NS);
+  wr(clkm_reg(CLKM_CFG0, SRC_CLOCK), 32'h3);
+  wr(clkm_reg(CLKM_TIMEOUT0, SRC_CLOCK), {16'd100, 16'd300});
+  src_post("clk_lock", 5'b00010, 40_000);
+  src_check("clk_lock", MB_SRC_CLK, MB_CODE_CLK_LOCK_TO, 8'(SRC_CLOCK));
+  rd_check(REG_STAGE0 + 16'(4 * MB_STG_CLK), {8'd0, 8'(SRC_CLOCK), MB_CODE_CLK_LOCK_TO,
+           MB_UNIT_CLK, 1'b0, MB_ST_DEGRADED}, '1, "clk_lock: CLK record");
+  wr(clkm_reg(CLKM_CFG0, SRC_CLOCK), 32'h0);
+  clocks(3_000);
+  src_clear("clk_lock", MB_SRC_CLK);
+  clkm_source(SRC_CLOCK, 20.0);
 
   // MEM: one cell stuck at one fails the three r0 reads of March C-
   src_arm(MB_SRC_MEM);
