@@ -185,7 +185,6 @@ endtask
 // Every event bit is set by its own run, each enable alone raises irq_o
 // for its bit only, and the bits clear one at a time.
 task automatic test_regs_status_irq();
-  logic [31:0] data;
   logic err;
   logic [7:0] remaining;
 

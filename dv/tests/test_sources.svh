@@ -116,7 +116,6 @@ endtask
 
 // SOURCES WITHOUT AN ENGINE RUN, AND THE QUICK ENGINE RESULTS
 task automatic test_flt_sources();
-  logic [31:0] data;
   logic err;
 
   power_on_reset();
@@ -311,8 +310,6 @@ endtask
 
 // SOURCES OF THE LONGER ENGINE RUNS
 task automatic test_flt_sources_engines();
-  logic [31:0] data;
-
   power_on_reset();
   engines_setup();
   wr(FLT_MIN_ACT, SRC_MIN_ACT);
