@@ -253,7 +253,8 @@ scheduler tests is because the small build has no scheduler.
        codes for a diagnostic run, run mode 3 and a continue of a lane
        that software never used. Status, first fault (source,
        code, item), counts, ``err_n_o`` at most 4 cycles after a fatal
-       event and never for a non-fatal one, ``irq_o`` and the clear. Both
+       event and never for a non-fatal one, ``irq_o`` and the clear.
+       Then ``CNT_CLR`` refused unprivileged and taken privileged. Both
        builds
      - Records and codes; Fault collector; R2-3
    * - ``flt_sources_engines``

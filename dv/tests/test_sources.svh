@@ -306,6 +306,16 @@ task automatic test_flt_sources();
 
   check_eq("iso_req_o at the end", iso_req, '0);
   check_eq("clamp_o at the end", clamp, '0);
+
+  // the counts clear only on a privileged write of CNT_CLR
+  apb.write_err(FLT_CTRL, 32'h1, PROT_USER, err);
+  check(err === 1'b1, "unprivileged CNT_CLR without PSLVERR");
+  tlm.flt_event(MB_SRC_ACCESS, MB_CODE_ACCESS, 8'(MB_WIN_FLT));
+  wr(FLT_CTRL, 32'h0);
+  check_flt("counts kept");
+  wr(FLT_CTRL, 32'h1);
+  foreach (tlm.flt_count[i]) tlm.flt_count[i] = 0;
+  check_flt("counts cleared");
 endtask
 
 // SOURCES OF THE LONGER ENGINE RUNS
