@@ -281,9 +281,13 @@ scheduler tests is because the small build has no scheduler.
    * - ``bank_warm_points``
      - Warm reset while MEM runs, after MEM has recorded its failure, with
        IMG in the pending slot, twice back to back, after the last
-       record, after a keyed clear in mid-run and in each of the six
-       cycles after the POST key. The recovered bank against the model,
-       and a following POST moving it into ``PREV``. Both builds
+       record and after a keyed clear in mid-run. The recovered bank
+       against the model, and a following POST moving it into ``PREV``.
+       Then ``rst_n`` falling from four cycles before the POST key's setup
+       to seven after it, with the freeze dated by ``fn_ready_o``: a
+       setup in the freeze is refused after the reset, one or two cycles
+       before it the start is dropped, and from four cycles before it is
+       recovered whole. Both builds
      - Result bank, Recovery after a warm reset
    * - ``sup_post_pass``
      - SUP stage on the reference configuration, every rail with 96-cycle
@@ -856,5 +860,10 @@ Open items
   say whether ``ABORT.STAGE`` takes the stage that was running or the
   lowest cleared record. The design gives the running stage (MEM), and
   ``bank_warm_points`` accepts either and prints the value.
+- A POST key whose request pulse comes in the last cycle before the
+  freeze starts the POST in the sequencer, but its ``post_begin`` falls in
+  the first frozen cycle, which the bank ignores, so the start leaves no
+  trace. The bank rules do not say whether such a start must be recorded
+  and recovered. ``bank_warm_points`` accepts either at that offset.
 - Line and branch coverage has been measured only over the control-path
   tests.

@@ -130,18 +130,36 @@ task automatic test_bank_warm_points();
   tlm.abort[26:24] = data[26:24];
   bankp_after("clear then reset");
 
-  // warm resets in the first cycles after the key take the start whole or not at all
-  for (int offset = 0; offset < 6; offset++) bankp_start_edge(offset);
+  // rst_n falls from four cycles before the key's setup to seven after it
+  for (int offset = -4; offset < 8; offset++) bankp_start_edge(offset);
+  figure("start_edge_dropped", bankp_outcomes[0]);
+  figure("start_edge_recovered", bankp_outcomes[1]);
+  figure("start_edge_served_after_reset", bankp_outcomes[2]);
+  figure("start_edge_refused_after_reset", bankp_outcomes[3]);
+  check(bankp_outcomes[1] != 0, "no POST start was taken before the reset in the sweep");
 endtask
 
-// bankp_start_edge(offset): rst_n falls offset cycles after the key write
+// bankp_start_edge(offset): rst_n falls offset cycles after the setup of
+// the POST key. A setup inside the freeze is served after the reset and
+// refused, since the strap has not been sampled yet. A setup one or two
+// cycles before the freeze puts the access cycle or the request pulse in
+// it, so the start is dropped. From four cycles before, the start is taken
+// and recovered whole. At three cycles the request arrives before the
+// freeze and its post_begin in the first frozen cycle, which the bank
+// rules leave open, so either outcome is taken.
+int unsigned bankp_outcomes[4];
+
 task automatic bankp_start_edge(input int offset);
   logic [31:0] data;
   logic [31:0] predicted[MB_NUM_STAGES];
   logic [15:0] number_before;
   string what;
   int lowest;
-  what = $sformatf("reset %0d cycles after the key", offset);
+  bit done;
+  longint unsigned setup_cycle;
+  longint unsigned freeze_cycle;
+  longint lead;
+  what = $sformatf("reset at %0d cycles from the key", offset);
   power_on_reset();
   engines_setup();
   tlm.stg_en = 5'b11100;
@@ -150,25 +168,78 @@ task automatic bankp_start_edge(input int offset);
   tlm.wdog[MB_STG_IMG] = BANKP_IMG_LIMIT;
   seq_configure();
   number_before = 16'(tlm.run_number);
-  run_key(MB_TGT_POST);
-  clocks(offset);
-  @(negedge clk);
-  rst_n = 1'b0;
-  clocks(6);
-  @(negedge clk);
-  rst_n = 1'b1;
-  clocks(20);
 
-  tlm.post();
-  foreach (predicted[s]) predicted[s] = tlm.stage_rec[s];
+  apb.check_timing = 1'b0;
+  setup_cycle = 0;
+  freeze_cycle = 0;
+  fork
+    begin
+      if (offset < 0) clocks(-offset);
+      run_key(MB_TGT_POST);
+    end
+    begin
+      @(posedge clk iff psel === 1'b1);
+      setup_cycle = cycle;
+    end
+    begin
+      // fn_ready_o falls in the first cycle of the freeze
+      @(posedge clk iff fn_ready[0] === 1'b0);
+      freeze_cycle = cycle;
+    end
+    begin
+      if (offset > 0) clocks(offset);
+      @(negedge clk);
+      rst_n = 1'b0;
+      clocks(6);
+      @(negedge clk);
+      rst_n = 1'b1;
+    end
+  join
+  clocks(20);
+  apb.check_timing = 1'b1;
+  lead = longint'(freeze_cycle) - longint'(setup_cycle);
+  note($sformatf("%s: setup %0d cycles before the first freeze cycle", what, lead));
+
   rd(REG_RUN, data);
-  figure($sformatf("start_edge_%0d_run_number", offset), data[15:0]);
-  check_eq({what, ": RUN.ACTIVE"}, data[16], 1'b0);
-  if (data[15:0] == number_before) begin
+  if (data[16] === 1'b1) begin
+    // served after the reset, with the sequencer back at its reset configuration
+    bankp_outcomes[2]++;
+    note({what, ": POST started after the reset"});
+    check(lead <= 0, $sformatf("%s: a transfer set up before the freeze ran after the reset", what));
+    tlm.warm_reset();
+    run_key(MB_TGT_POST, KEY_STOP);
+    engines_setup();
+    tlm.post(MB_STG_SUP, MB_CODE_ABORT_KEY);
+    wait_post_done(mb_tlm_pkg::ABORT_TIMEOUT + 200, done);
+    check(done, {what, ": POST after the reset did not stop"});
+    check_bank({what, ": POST after the reset, stopped"});
+  end else if (data[15:0] == number_before) begin
+    // dropped in the freeze, or served after the reset and refused because
+    // the strap had not been sampled yet
     tlm.power_on_reset();
-    tlm.config_defaults();
     check_bank({what, ": start dropped"});
+    rd(FLT_STATUS, data);
+    if (data[MB_SRC_BUSY]) begin
+      bankp_outcomes[3]++;
+      note({what, ": start refused after the reset"});
+      check(lead <= 0, $sformatf("%s: a transfer set up before the freeze was served after it",
+                                 what));
+      rd_check(FLT_FIRST, {1'b1, 7'd0, 8'(MB_TGT_POST), MB_CODE_BUSY, 4'd0, 4'(MB_SRC_BUSY)}, '1,
+               {what, ": refused start in FIRST"});
+      rd_check(REG_STATUS, 32'h1 << ST_BUSY_REFUSED, 32'h0000_00FF, {what, ": BUSY_REFUSED"});
+    end else begin
+      bankp_outcomes[0]++;
+      note({what, ": start dropped"});
+      check(lead >= 1 && lead <= 3, $sformatf(
+            "%s: start dropped with its setup %0d cycles before the freeze", what, lead));
+      rd_check(FLT_STATUS, 32'h0, '1, {what, ": fault status"});
+    end
   end else begin
+    bankp_outcomes[1]++;
+    check(lead >= 3, $sformatf("%s: start taken with its setup %0d cycles before the freeze", what,
+                               lead));
+    tlm.post();
+    foreach (predicted[s]) predicted[s] = tlm.stage_rec[s];
     check_eq({what, ": RUN.NUMBER"}, data[15:0], number_before + 16'd1);
     lowest = MB_NUM_STAGES;
     for (int s = 0; s < MB_NUM_STAGES; s++) begin
@@ -181,7 +252,7 @@ task automatic bankp_start_edge(input int offset);
               what, s, mb_tlm_pkg::record_text(data), mb_tlm_pkg::record_text(predicted[s])));
       end
     end
-    figure($sformatf("start_edge_%0d_stages_recorded", offset), lowest);
+    note($sformatf("%s: recovered with %0d stages recorded", what, lowest));
     rd_check(REG_ABORT, mb_tlm_pkg::abort_record(number_before + 1, lowest, MB_CODE_ABORT_RESET),
              '1, {what, ": ABORT"});
     rd_check(REG_PEND, 32'h0, 32'h8000_0000, {what, ": PEND"});
