@@ -861,9 +861,9 @@ Open items
   lowest cleared record. The design gives the running stage (MEM), and
   ``bank_warm_points`` accepts either and prints the value.
 - A POST key whose request pulse comes in the last cycle before the
-  freeze starts the POST in the sequencer, but its ``post_begin`` falls in
-  the first frozen cycle, which the bank ignores, so the start leaves no
-  trace. The bank rules do not say whether such a start must be recorded
-  and recovered. ``bank_warm_points`` accepts either at that offset.
+  freeze leaves no trace in the bank. By the arbiter's timing its
+  ``post_begin`` falls in the first frozen cycle, and the bank rules do
+  not say whether such a start must be recorded and then recovered.
+  ``bank_warm_points`` accepts either at that offset.
 - Line and branch coverage has been measured only over the control-path
   tests.
