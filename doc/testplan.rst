@@ -244,6 +244,12 @@ scheduler tests is because the small build has no scheduler.
        and ``SW_BUSY`` levels, ``irq_o`` from each enable alone, and
        the bits cleared one at a time. Both builds
      - APB slave and window 0, STATUS and interrupt
+   * - ``regs_ro_results``
+     - Runs of the image reader, the memory and logic engines and two
+       POSTs leave results in every unit, and each read-only register
+       keeps its value through a write of its complement and of zero.
+       Both builds
+     - Register tables of every unit
    * - ``flt_sources``
      - The access, busy, image (CRC and bus), image configuration,
        watchdog, supply configuration, memory configuration (microcode

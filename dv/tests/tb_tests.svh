@@ -60,6 +60,7 @@ task automatic run_test(input string name);
     `TB_TEST(regs_reset)
     `TB_TEST(regs_walk)
     `TB_TEST(regs_status_irq)
+    `TB_TEST(regs_ro_results)
     `TB_TEST(flt_sources)
     `TB_TEST(flt_sources_engines)
     `TB_TEST(flt_sources_rts)

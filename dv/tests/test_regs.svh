@@ -261,3 +261,71 @@ task automatic test_regs_status_irq();
   clocks(2);
   check(irq === 1'b0, "irq_o high with every event bit clear");
 endtask
+
+// READ-ONLY REGISTERS HOLDING RESULTS
+// After runs that leave results in every unit, each read-only register
+// keeps its value through a write of its complement and a write of zero.
+// CNT_CLR and the log clear act on a write, so those two are left out.
+task automatic test_regs_ro_results();
+  logic [31:0] data;
+  logic [31:0] kept;
+  int unsigned nonzero;
+  bit done;
+
+  power_on_reset();
+  regs_setup();
+  engines_setup();
+  wr(FLT_MIN_ACT, 32'd16);
+
+  // a passing image run
+  ahb.poke(32'h1000, 32'h0);
+  ahb.poke(32'h1004, 32'h2144_DF1C);
+  wr(IMG_BASE_REG, 32'h1000);
+  wr(IMG_LEN_REG, 32'd8);
+  run_key(MB_TGT_IMG);
+  clocks(60);
+
+  // a memory over the budget, a logic run without a domain
+  wr(COV_MB_MEM_EN, 32'h1 << 3);
+  wr(COV_MB_WEIGHT0, 32'h0000_9111);
+  run_key(MB_TGT_MBIST);
+  clocks(200);
+  wr(LBT_RUN_CFG, 32'h0);
+  run_key(MB_TGT_LBIST);
+  clocks(60);
+
+  // a POST whose SUP stage has no entry, then one stopped in MEM
+  wr(SUP_ORDER_REG, 32'h0);
+  wr(SEQ_STG_EN, 32'h0000_0001);
+  post_start_key();
+  wait_post_done(200, done);
+  check(done, "POST without a supply entry did not finish");
+  wr(SEQ_STG_EN, 32'h0000_0004);
+  post_start_key();
+  clocks(40);
+  run_key(MB_TGT_POST, KEY_STOP);
+  wait_post_done(mb_tlm_pkg::ABORT_TIMEOUT + 200, done);
+  check(done, "stopped POST did not finish");
+  clocks(20);
+
+  nonzero = 0;
+  foreach (reg_map.regs[i]) begin
+    mb_tlm_pkg::reg_desc_t desc;
+    logic err;
+    desc = reg_map.regs[i];
+    if (desc.writable != 0 || desc.w1c != 0 || desc.read_error) continue;
+    if (desc.addr == FLT_CTRL || desc.addr == COV_MB_LOG_STAT) continue;
+    apb.read(desc.addr, kept, err);
+    if ((kept & desc.known) != 0) nonzero++;
+    apb.write_err(desc.addr, ~kept, PROT_PRIV, err);
+    check(err === 1'b0, $sformatf("write of %s: PSLVERR", desc.name));
+    rd(desc.addr, data);
+    check_eq($sformatf("%s after writing its complement", desc.name), data & desc.known,
+             kept & desc.known);
+    apb.write_err(desc.addr, 32'h0, PROT_PRIV, err);
+    rd(desc.addr, data);
+    check_eq($sformatf("%s after writing zero", desc.name), data & desc.known, kept & desc.known);
+  end
+  figure("read_only_registers_nonzero", nonzero);
+  check(nonzero >= 20, $sformatf("only %0d read-only registers held a result", nonzero));
+endtask
