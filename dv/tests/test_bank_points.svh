@@ -178,12 +178,13 @@ task automatic bankp_start_edge(input int offset);
       run_key(MB_TGT_POST);
     end
     begin
-      @(posedge clk iff psel === 1'b1);
+      do @(posedge clk); while (psel !== 1'b1);
       setup_cycle = cycle;
     end
     begin
-      // fn_ready_o falls in the first cycle of the freeze
-      @(posedge clk iff fn_ready[0] === 1'b0);
+      // fn_ready_o falls in the first cycle of the freeze. The last memory
+      // is the last of its lane, so a MEM stage started meanwhile keeps it.
+      do @(posedge clk); while (fn_ready[MB_NMEM-1] !== 1'b0);
       freeze_cycle = cycle;
     end
     begin
