@@ -478,5 +478,6 @@ package mb_tlm_pkg;
 `include "mb_tlm_post.svh"
   `include "mb_tlm_eng.svh"
   `include "mb_tlm_regs.svh"
+  `include "mb_tlm_arb.svh"
 
 endpackage

@@ -1,0 +1,99 @@
+// ARBITER OUTCOMES
+typedef enum int {
+  ARB_GRANTED,
+  ARB_REFUSED,
+  ARB_IGNORED
+} arb_outcome_t;
+
+localparam logic [7:0] ARB_SELFCHK_ITEM = 8'h0F;  // BUSY item of a refused self-check
+
+// Owners, grants and refusals of the run arbiter in mb_seq.
+class mb_tlm_arb;
+  int         build;
+  bit         post_active;
+  bit         sched_en;
+  logic [1:0] owner[NSTG];
+
+  function new(int build_sel = 0);
+    build = build_sel;
+    reset();
+  endfunction
+
+  function void reset();
+    post_active = 1'b0;
+    sched_en = 1'b0;
+    foreach (owner[e]) owner[e] = MB_OWN_NONE;
+  endfunction
+
+  function bit free(int e);
+    return owner[e] == MB_OWN_NONE;
+  endfunction
+
+  function bit all_free();
+    foreach (owner[e]) if (owner[e] != MB_OWN_NONE) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // key(target): a keyed start; a granted software run owns its engine
+  function arb_outcome_t key(logic [3:0] target);
+    case (target)
+      MB_TGT_POST: begin
+        if (post_active || sched_en || !all_free()) return ARB_REFUSED;
+        post_active = 1'b1;
+        return ARB_GRANTED;
+      end
+      MB_TGT_LBIST: return software(MB_ENG_LBIST, 1'b1);
+      MB_TGT_MBIST: return software(MB_ENG_MBIST, 1'b1);
+      MB_TGT_IMG: return software(MB_ENG_CRC, 1'b0);
+      MB_TGT_SCHED: begin
+        if (build != 0) return ARB_IGNORED;
+        sched_en = 1'b1;
+        return ARB_GRANTED;
+      end
+      default: return ARB_IGNORED;
+    endcase
+  endfunction
+
+  function arb_outcome_t software(int e, bit needs_sched_off);
+    if (post_active || !free(e) || (needs_sched_off && sched_en)) return ARB_REFUSED;
+    owner[e] = MB_OWN_SW;
+    return ARB_GRANTED;
+  endfunction
+
+  function arb_outcome_t selfcheck();
+    return software(MB_ENG_LBIST, 1'b1);
+  endfunction
+
+  // slice(e): a slice starts only on a free engine, otherwise it waits
+  function bit slice(int e);
+    if (!sched_en || post_active || !free(e)) return 1'b0;
+    owner[e] = MB_OWN_SLICE;
+    return 1'b1;
+  endfunction
+
+  // A stop key ends the software runs through their done and disables the scheduler.
+  function void stop();
+    sched_en = 1'b0;
+  endfunction
+
+  function void post_stage(int e);
+    owner[e] = MB_OWN_POST;
+  endfunction
+
+  function void done(int e);
+    owner[e] = MB_OWN_NONE;
+  endfunction
+
+  function void post_end();
+    post_active = 1'b0;
+    foreach (owner[e]) if (owner[e] == MB_OWN_POST) owner[e] = MB_OWN_NONE;
+  endfunction
+
+  // owner_word(): OWNER as read from mb_seq
+  function logic [31:0] owner_word();
+    logic [31:0] word;
+    word = '0;
+    foreach (owner[e]) word[2*e+:2] = owner[e];
+    return word;
+  endfunction
+endclass
