@@ -28,6 +28,7 @@
 `include "tb_tests_lbist.svh"
 `include "tb_tests_post.svh"
 `include "tb_tests_safety.svh"
+`include "tb_tests_sched.svh"
 `include "test_service.svh"
 `include "test_regs.svh"
 `include "test_sources.svh"
@@ -74,6 +75,7 @@ task automatic run_test(input string name);
 `ifdef MB_TB_GROUP_mem_clk
   if (!found) run_test_clk(name, found);
   if (!found) run_test_mem(name, found);
+  if (!found) run_test_sched(name, found);
 `endif
 `ifdef MB_TB_GROUP_lbist_post
   if (!found) run_test_lbist(name, found);

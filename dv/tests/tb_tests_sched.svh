@@ -1,0 +1,19 @@
+`include "test_window.svh"
+
+// TEST SELECTION
+task automatic run_test_sched(input string name, output bit found);
+  found = 1'b0;
+  if (mem_model == null) mem_model = new(BUILD);
+  if (lbt == null) lbt = new(BUILD);
+  fork
+    `TB_TEST(rts_close_cycle)
+    `TB_TEST(rts_held_ack)
+    `TB_TEST(rts_spacing)
+  join
+`ifndef MB_TB_GATE
+  if (found && name.substr(0, 2) == "rts") begin
+    figure("rts_slice_episodes_checked", dut.u_tb_mem_inv_chk.episodes);
+    check_eq("slice episodes that changed memory", dut.u_tb_mem_inv_chk.violations, 0);
+  end
+`endif
+endtask

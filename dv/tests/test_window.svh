@@ -1,0 +1,272 @@
+// WINDOW EDGES AGAINST THE SLICE REQUEST
+// The window is held open for a set number of cycles and then closed. A
+// window seen open in cycle w raises the request in w + 4, and the grant
+// follows in w + 5. When the window is low from w + 3 on, the request must
+// stay low, so no slice starts. Low from w + 5 on, the slice is granted and
+// preempted, and it is a turn of the rotation.
+localparam int WIN_SEEN_CLOSED_AT_REQUEST = 4;  // open cycles when the request rises in a closed window
+localparam int WIN_CLOSE_MAX = 9;
+
+// win_open_for(cycles): the window is high at exactly that many edges
+longint unsigned win_close_cycle;
+
+task automatic win_open_for(input int unsigned cycles);
+  rts_window(1'b1);
+  repeat (cycles) @(posedge clk);
+  @(negedge clk);
+  rts_win = 1'b0;
+  @(posedge clk);
+  win_close_cycle = cycle;
+endtask
+
+// win_release(what): cycles from the closed window to rts_busy_o low
+task automatic win_release(input string what, input int unsigned limit, output int released);
+  released = -1;
+  while (cycle - win_close_cycle < limit) begin
+    if (rts_busy === 1'b0 && cycle - win_close_cycle > 4) begin
+      released = int'(cycle - win_close_cycle);
+      return;
+    end
+    @(posedge clk);
+  end
+  fail($sformatf("%s: rts_busy_o still high %0d cycles after the window closed", what, limit));
+endtask
+
+task automatic test_rts_close_cycle();
+  int granted_at_request;
+  int released;
+  int unsigned rises_before;
+  logic [31:0] slices;
+  logic [31:0] data;
+  check(BUILD == 0, "rts_close_cycle needs the scheduler of the large build");
+  rts_begin();
+  rts_model.item_en = 32'h1008_0000;  // memories 3 and 12
+  rts_model.mem_words = 16;
+  rts_write_config();
+  mem_fill_random(3);
+  mem_fill_random(12);
+  rts_enable();
+  granted_at_request = 0;
+
+  for (int round = 0; round < 2; round++) begin
+    for (int open = 1; open <= WIN_CLOSE_MAX; open++) begin
+      string what;
+      int unsigned rises;
+      int unsigned ops;
+      bit rose;
+      bit counted;
+      what = $sformatf("round %0d, window open %0d cycles", round, open);
+      rises = rts_busy_rises;
+      ops = mem_test_ops[3] + mem_test_ops[12];
+      rd(SCHED_SLICES, slices);
+      win_open_for(open);
+      win_release(what, 200, released);
+      clocks(8);
+      rose = rts_busy_rises != rises;
+      rd(SCHED_SLICES, data);
+      counted = data != slices;
+      check(rose == counted, $sformatf("%s: rts_busy_o rose %0d times, SLICES moved by %0d", what,
+                                       rts_busy_rises - rises, data - slices));
+
+      if (open < WIN_SEEN_CLOSED_AT_REQUEST) begin
+        check(!rose, {what, ": a slice started in a window closed before its request"});
+        check_eq({what, ": test accesses"}, mem_test_ops[3] + mem_test_ops[12], ops);
+      end else if (open > WIN_SEEN_CLOSED_AT_REQUEST) begin
+        check(rose, {what, ": no slice although the request came in an open window"});
+      end else begin
+        // The specification does not say whether the request may rise here.
+        figure($sformatf("rts_close_at_request_granted_round%0d", round), rose);
+        granted_at_request += rose;
+      end
+      if (rose) begin
+        // every slice here is cut by the window, however early
+        rts_abort_cycle = rts_slices.size() != 0 ? rts_slices[rts_slices.size()-1].start : 0;
+        figure($sformatf("rts_close_%0d_release_cycles", open), released);
+        check(released >= 0 && released <= mb_tlm_pkg::RTS_RELEASE_LIMIT, $sformatf(
+              "%s: released %0d cycles after the window closed", what, released));
+      end
+      rts_check_slices(what);
+      rts_check_state(what);
+    end
+  end
+
+  // a full window afterwards follows the rotation
+  rises_before = rts_busy_rises;
+  rts_window(1'b1);
+  while (rts_busy_rises < rises_before + 3 && cycle < rts_win_high_cycle + 5_000) @(posedge clk);
+  wait (rts_busy === 1'b0);
+  rts_window(1'b0);
+  rts_wait_idle("full window");
+  rts_check_slices("full window");
+  rts_check_state("full window");
+  figure("rts_close_at_request_granted", granted_at_request);
+  check_flt("window edges");
+endtask
+
+// RELEASE OF A SLICE WITHDRAWN AROUND ITS ACKNOWLEDGE
+// The responder acknowledges 12 cycles after every request, withdrawn or
+// not, and keeps the acknowledge high for a set time after the request has
+// fallen. The window closes at offsets around the acknowledge, so that some
+// exits withdraw a request whose acknowledge is already high at the port
+// but not yet seen. The slice must let go of its domain within 64 cycles of
+// the window closing whatever the acknowledge does, and a domain that was
+// never clamped gets no reset.
+localparam int WIN_ACK_LATE = 12;
+localparam int WIN_ACK_HOLDS[5] = '{4, 24, 48, 96, 200};
+localparam int WIN_CLOSE_FIRST = 6;  // window close offsets from the request rise
+localparam int WIN_CLOSE_LAST = 14;
+
+task automatic win_set_ack_hold(input int unsigned cycles);
+  g_dom[2].iso.set_delay(cycles);
+endtask
+
+task automatic win_wait_ack_low(input string what, input int dom);
+  longint unsigned from;
+  from = cycle;
+  while (iso_ack[dom] !== 1'b0 && cycle - from < 600) @(posedge clk);
+  check(iso_ack[dom] === 1'b0, {what, ": acknowledge still high"});
+  clocks(4);
+endtask
+
+task automatic test_rts_held_ack();
+  int dom;
+  int worst;
+  int unsigned trials;
+  int unsigned late_releases;
+  check(BUILD == 0, "rts_held_ack needs the scheduler of the large build");
+  dom = 2;
+  rts_begin();
+  rts_logic_setup(dom);
+  trials = 1;
+  worst = 0;
+  late_releases = 0;
+  iso_ack_late[dom] = WIN_ACK_LATE;
+
+  foreach (WIN_ACK_HOLDS[k]) begin
+    int hold_worst;
+    win_set_ack_hold(WIN_ACK_HOLDS[k]);
+    hold_worst = 0;
+    for (int offset = WIN_CLOSE_FIRST; offset <= WIN_CLOSE_LAST; offset++) begin
+      string what;
+      int released;
+      longint unsigned from;
+      what = $sformatf("acknowledge held %0d cycles, window closed %0d cycles after the request",
+                       WIN_ACK_HOLDS[k], offset);
+      lbt_mon_clear();
+      rts_window(1'b1);
+      from = cycle;
+      while (iso_req[dom] !== 1'b1 && cycle < from + 200) @(posedge clk);
+      check(iso_req[dom] === 1'b1, {what, ": no isolation request"});
+      clocks(offset - 1);
+      @(negedge clk);
+      rts_win = 1'b0;
+      @(posedge clk);
+      win_close_cycle = cycle;
+      win_release(what, 600, released);
+      trials++;
+      if (released > hold_worst) hold_worst = released;
+      if (released > mb_tlm_pkg::RTS_RELEASE_LIMIT) begin
+        late_releases++;
+        fail($sformatf("%s: rts_busy_o low %0d cycles after the window closed, limit %0d", what,
+                       released, mb_tlm_pkg::RTS_RELEASE_LIMIT));
+      end
+
+      // a withdrawn request owes no reset, and the request stays low while
+      // the acknowledge is high
+      check(iso_req[dom] === 1'b0, {what, ": request still high after the release"});
+      if (lbt_clamp_rise[dom] < 0)
+        check(lbt_rst_pulses[dom] == 0, {what, ": domain reset on a domain that was never clamped"});
+      win_wait_ack_low(what, dom);
+      if (lbt_clamp_rise[dom] < 0)
+        check(lbt_rst_pulses[dom] == 0, {what, ": domain reset after the acknowledge fell"});
+    end
+    figure($sformatf("rts_held_ack_%0d_release_worst_cycles", WIN_ACK_HOLDS[k]), hold_worst);
+    if (hold_worst > worst) worst = hold_worst;
+  end
+  iso_ack_late[dom] = 0;
+  win_set_ack_hold(2);
+
+  // ordinary preemptions afterwards still release within 64 cycles
+  for (int k = 0; k < 8; k++) begin
+    int released;
+    rts_window(1'b1);
+    wait (rts_busy === 1'b1);
+    clocks(RTS_ISO_OFFSETS + $urandom_range(400));
+    @(negedge clk);
+    rts_win = 1'b0;
+    @(posedge clk);
+    win_close_cycle = cycle;
+    win_release("ordinary preemption", 200, released);
+    if (released > worst) worst = released;
+    check(released >= 0 && released <= mb_tlm_pkg::RTS_RELEASE_LIMIT, $sformatf(
+          "ordinary preemption %0d: released after %0d cycles", k, released));
+    clocks(8);
+    trials++;
+  end
+  figure("rts_held_ack_release_worst_cycles", worst);
+  figure("rts_held_ack_releases_over_limit", late_releases);
+  rts_logic_check(dom, trials);
+  rd_check(SCHED_PREEMPTS, 32'(trials), '1, "PREEMPTS");
+  check_flt("acknowledge held after a withdrawal");
+endtask
+
+// SLICE SPACING AND ELIGIBILITY IN ONE LONG WINDOW
+// Slices follow each other with rts_busy_o low for exactly seven cycles:
+// the request six cycles after rts_done_i, the grant one later and busy one
+// after that. A domain with no service segment is not eligible, so it gets
+// no slice and no isolation request while memory slices rotate.
+localparam int WIN_BUSY_GAP = mb_tlm_pkg::RTS_NEXT_CYCLES + 1;
+
+task automatic test_rts_spacing();
+  int gaps;
+  int wrong;
+  longint unsigned opened;
+  rts_slice_t done_slices[$];
+  check(BUILD == 0, "rts_spacing needs the scheduler of the large build");
+  rts_begin();
+  rts_model.item_en = 32'h0821_0002;  // domain 1, memories 0, 5 and 11
+  rts_model.mem_words = 12;
+  rts_write_config();
+  wr(SCHED_LB_SEG_MASK, 32'h0000_0303);  // no service segment
+
+  // The slice checks take the service mask as fixed, so the model simply
+  // drops the domain that the empty mask makes ineligible.
+  rts_model.item_en[1] = 1'b0;
+  for (int m = 0; m < MB_NMEM; m++) if (rts_model.item_en[16+m]) mem_fill_random(m);
+  lbt_mon_clear();
+  rts_enable();
+
+  // no register read of the state table while the window is open
+  rts_window(1'b1);
+  @(posedge clk);
+  opened = cycle;
+  while (rts_busy_rises < 12 && cycle < opened + 5_000) @(posedge clk);
+  wait (rts_busy === 1'b0);
+  rts_window(1'b0);
+  rts_wait_idle("long window");
+  check(iso_req[1] === 1'b0 && lbt_iso_rise[1] < 0, "domain 1 isolated with no service segment");
+
+  done_slices = rts_slices;
+  check(done_slices.size() >= 12, $sformatf("%0d slices in the window", done_slices.size()));
+  if (done_slices.size() != 0)
+    check_eq("window seen open to the first rts_busy_o", 32'(done_slices[0].start - opened),
+             mb_tlm_pkg::RTS_REQ_CYCLES + 2);
+  gaps = 0;
+  wrong = 0;
+  for (int i = 1; i < done_slices.size(); i++) begin
+    int gap;
+    gap = int'(done_slices[i].start - done_slices[i-1].stop);
+    gaps++;
+    if (gap != WIN_BUSY_GAP) begin
+      wrong++;
+      if (wrong <= 4)
+        fail($sformatf("slice %0d: rts_busy_o low for %0d cycles before it, expected %0d", i, gap,
+                       WIN_BUSY_GAP));
+    end
+  end
+  figure("rts_spacing_gaps_checked", gaps);
+  check_eq("slice gaps off the spacing", wrong, 0);
+  rts_check_slices("long window");
+  rts_check_state("long window");
+  check_flt("slice spacing");
+endtask
