@@ -1,4 +1,5 @@
 `include "test_window.svh"
+`include "test_owner.svh"
 
 // TEST SELECTION
 task automatic run_test_sched(input string name, output bit found);
@@ -9,6 +10,9 @@ task automatic run_test_sched(input string name, output bit found);
     `TB_TEST(rts_close_cycle)
     `TB_TEST(rts_held_ack)
     `TB_TEST(rts_spacing)
+    `TB_TEST(owner_post)
+    `TB_TEST(owner_software)
+    `TB_TEST(owner_slice)
   join
 `ifndef MB_TB_GATE
   if (found && name.substr(0, 2) == "rts") begin

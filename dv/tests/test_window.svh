@@ -116,9 +116,11 @@ localparam int WIN_ACK_HOLDS[5] = '{4, 24, 48, 96, 200};
 localparam int WIN_CLOSE_FIRST = 6;  // window close offsets from the request rise
 localparam int WIN_CLOSE_LAST = 14;
 
-task automatic win_set_ack_hold(input int unsigned cycles);
-  g_dom[2].iso.set_delay(cycles);
-endtask
+int unsigned win_ack_hold[MB_NDOM];  // 0 leaves the responder's delay as it is
+
+for (genvar d = 0; d < MB_NDOM; d++) begin : g_win_dom
+  always @(win_ack_hold[d]) if (win_ack_hold[d] != 0) g_dom[d].iso.set_delay(win_ack_hold[d]);
+end
 
 task automatic win_wait_ack_low(input string what, input int dom);
   longint unsigned from;
@@ -144,7 +146,7 @@ task automatic test_rts_held_ack();
 
   foreach (WIN_ACK_HOLDS[k]) begin
     int hold_worst;
-    win_set_ack_hold(WIN_ACK_HOLDS[k]);
+    win_ack_hold[dom] = WIN_ACK_HOLDS[k];
     hold_worst = 0;
     for (int offset = WIN_CLOSE_FIRST; offset <= WIN_CLOSE_LAST; offset++) begin
       string what;
@@ -184,7 +186,7 @@ task automatic test_rts_held_ack();
     if (hold_worst > worst) worst = hold_worst;
   end
   iso_ack_late[dom] = 0;
-  win_set_ack_hold(2);
+  win_ack_hold[dom] = 2;
 
   // ordinary preemptions afterwards still release within 64 cycles
   for (int k = 0; k < 8; k++) begin

@@ -1,0 +1,442 @@
+// OWNERS AND REFUSALS OF THE RUN ARBITER
+mb_tlm_pkg::mb_tlm_arb arb;
+
+localparam logic [3:0] OWN_IGNORED_TARGETS[3] = '{4'd5, 4'd9, 4'd15};
+localparam int ST_CHK_DONE = 4;
+localparam int ST_SCHED_ON = 18;
+
+task automatic owner_check(input string what);
+  rd_check(SEQ_OWNER, arb.owner_word(), 32'h0000_03FF, {what, ": OWNER"});
+endtask
+
+// owner_key(what, target): a keyed start, with the refusal the model predicts
+task automatic owner_key(input string what, input logic [3:0] target, input logic [5:0] mode = '0);
+  mb_tlm_pkg::arb_outcome_t outcome;
+  outcome = arb.key(target);
+  run_key(target, MB_KEY_START, mode);
+  if (outcome == mb_tlm_pkg::ARB_REFUSED) tlm.flt_event(MB_SRC_BUSY, MB_CODE_BUSY, 8'(target));
+  clocks(4);
+  note($sformatf("%s: %s", what, outcome.name()));
+endtask
+
+task automatic owner_selfcheck(input string what);
+  mb_tlm_pkg::arb_outcome_t outcome;
+  outcome = arb.selfcheck();
+  wr(REG_SELFCHK, {28'd0, MB_KEY_START});
+  if (outcome == mb_tlm_pkg::ARB_REFUSED)
+    tlm.flt_event(MB_SRC_BUSY, MB_CODE_BUSY, mb_tlm_pkg::ARB_SELFCHK_ITEM);
+  clocks(4);
+  note($sformatf("%s: %s", what, outcome.name()));
+endtask
+
+// owner_ignored(what): start keys with targets above the scheduler change nothing
+task automatic owner_ignored(input string what);
+  logic [31:0] status;
+  logic [31:0] run;
+  rd(REG_STATUS, status);
+  rd(REG_RUN, run);
+  foreach (OWN_IGNORED_TARGETS[i]) begin
+    check(arb.key(OWN_IGNORED_TARGETS[i]) == mb_tlm_pkg::ARB_IGNORED, "model: target not ignored");
+    run_key(OWN_IGNORED_TARGETS[i]);
+  end
+  clocks(4);
+  rd_check(REG_STATUS, status, 32'h0007_00FF, {what, ": STATUS after ignored targets"});
+  rd_check(REG_RUN, run, '1, {what, ": RUN after ignored targets"});
+  owner_check({what, ": ignored targets"});
+  check_flt({what, ": ignored targets"});
+endtask
+
+// owner_refusals(what): BUSY_REFUSED set by the refusals so far, then cleared
+task automatic owner_refusals(input string what);
+  rd_check(REG_STATUS, 32'h1 << ST_BUSY_REFUSED, 32'h1 << ST_BUSY_REFUSED, {what, ": BUSY_REFUSED"});
+  wr(REG_STATUS, 32'h1 << ST_BUSY_REFUSED);
+  check_flt(what);
+endtask
+
+// owner_image(image): a short good image at its own base
+task automatic owner_image(output img_case_t image);
+  img_case_t cases[$];
+  img_read_cases(cases);
+  img_pick(cases, "good03", image);
+  img_load(image);
+endtask
+
+// owner_mem_program(m): two elements on one memory, up w0 then down r0
+task automatic owner_mem_program(input int m);
+  bit w[6];
+  bit inv[6];
+  mem_model.ucode_sel = 1'b1;
+  mem_model.bg = 1;
+  mem_model.mem_en = 16'(1 << m);
+  w = '{1, 0, 0, 0, 0, 0};
+  inv = '{0, 0, 0, 0, 0, 0};
+  mem_model.ucode[0] = mb_tlm_pkg::mem_element(w, inv, 1, 0);
+  w = '{0, 0, 0, 0, 0, 0};
+  mem_model.ucode[1] = mb_tlm_pkg::mem_element(w, inv, 1, 1);
+  for (int e = 2; e < 8; e++) mem_model.ucode[e] = '0;
+  mem_model.ucode_len = 1;
+  mem_write_config();
+endtask
+
+// owner_untouched(what, m): no test access on any other memory
+task automatic owner_untouched(input string what, input int m);
+  for (int k = 0; k < MB_NMEM; k++)
+    if (k != m) check_eq($sformatf("%s: test accesses of memory %0d", what, k), mem_test_ops[k], 0);
+endtask
+
+// POST OWNS MEM, LOGIC AND IMG
+// MEM runs a programmed two-element March on one memory, LOGIC the short
+// case and IMG a good image beside MEM. Requests from software meet the
+// POST: the image and self-check keys are refused, targets above the
+// scheduler are ignored and, in the large build, the scheduler is enabled
+// but no slice starts before the POST has ended.
+task automatic test_owner_post();
+  img_case_t image;
+  logic [31:0] img_rec;
+  logic [31:0] data;
+  bit seen[mb_tlm_pkg::NSTG];
+  bit other;
+  bit done;
+  int m;
+  int unsigned rises;
+
+  m = (BUILD == 1) ? 2 : 9;
+  rts_begin();
+  arb = new(BUILD);
+  owner_mem_program(m);
+  mem_fill_random(m);
+  for (int k = 0; k < MB_NMEM; k++) mem_destructive[k] = mem_model.mem_en[k];
+  mem_model.run_destructive();
+
+  lbt.power_on_reset();
+  lbt_load(lbt_case_name("short"));
+  lbt_program();
+  lbt_mon_clear();
+  lbt.run(MB_OWN_POST);
+
+  owner_image(image);
+  wr(IMG_BASE_REG, image.base);
+  wr(IMG_LEN_REG, image.len);
+  ahb_clear();
+  img_key_cycle = 0;
+  img_rec = mb_tlm_pkg::img_result(image.crc, image.trailer);
+
+  tlm.stg_en = 5'b11100;
+  seq_configure();
+  mem_model.stage(tlm, 1000);
+  tlm.set_engine(MB_STG_LOGIC, lbt.result[22:20], MB_UNIT_LBIST, lbt.result[15:8], lbt.result[7:0],
+                 1000);
+  tlm.set_engine(MB_STG_IMG, img_rec[2:0], img_rec[7:4], img_rec[15:8], img_rec[23:16], 1000);
+  if (BUILD == 0) begin
+    rts_model.item_en = 32'(1) << (16 + m);
+    rts_model.mem_words = 32;
+    rts_write_config();
+  end
+
+  // keyed POST, then the requests that meet it
+  check(arb.key(MB_TGT_POST) == mb_tlm_pkg::ARB_GRANTED, "model: POST refused");
+  post_start_key();
+  arb.post_stage(MB_ENG_MBIST);
+  arb.post_stage(MB_ENG_CRC);
+  owner_key("IMG during POST", MB_TGT_IMG);
+  owner_selfcheck("self-check during POST");
+  owner_key("LBIST during POST", MB_TGT_LBIST);
+  owner_refusals("requests during POST");
+  owner_ignored("POST");
+  rises = rts_busy_rises;
+  if (BUILD == 0) begin
+    owner_key("scheduler during POST", MB_TGT_SCHED);
+    rd_check(REG_STATUS, (32'h1 << ST_POST_BUSY) | (32'h1 << ST_SCHED_ON), 32'h0007_0000,
+             "POST_BUSY and SCHED_ON");
+    rts_window(1'b1);
+  end
+
+  // owners while the POST runs
+  foreach (seen[e]) seen[e] = 1'b0;
+  other = 1'b0;
+  while (post_done !== 1'b1 && cycle - post_start_cycle < 400_000) begin
+    rd(SEQ_OWNER, data);
+    if (post_done === 1'b1) break;
+    for (int e = 0; e < mb_tlm_pkg::NSTG; e++) begin
+      if (data[2*e+:2] == MB_OWN_POST) seen[e] = 1'b1;
+      else if (data[2*e+:2] != MB_OWN_NONE) other = 1'b1;
+    end
+    if (BUILD == 0 && rts_busy === 1'b1 && post_done !== 1'b1) begin
+      fail("slice started during the POST");
+      break;
+    end
+  end
+  wait_post_done(20, done);
+  check(done, "POST did not finish");
+  figure("owner_post_cycles", post_done_cycle - post_start_cycle);
+  check(seen[MB_ENG_MBIST] && seen[MB_ENG_LBIST] && seen[MB_ENG_CRC], $sformatf(
+        "OWNER never showed POST on MBIST %0d, LBIST %0d, CRC %0d", seen[MB_ENG_MBIST],
+        seen[MB_ENG_LBIST], seen[MB_ENG_CRC]));
+  check(!seen[MB_ENG_SUP] && !seen[MB_ENG_CLK], "a disabled stage's engine was owned");
+  check(!other, "OWNER showed another owner during the POST");
+  arb.post_end();
+
+  // records and results against the models
+  tlm.post();
+  check(post_pass === tlm.post_pass, "post_pass_o");
+  check_bank("POST");
+  rd_check(MBI_RESULT, mem_model.result_word(), '1, "MEM RESULT");
+  rd_check(MBI_FAIL_MAP, mem_model.fail_map_word(), '1, "MEM FAIL_MAP");
+  owner_untouched("POST", m);
+  mem_sb_settle(m);
+  mem_compare_macro(m, "after the POST");
+  lbt_check_result("POST LOGIC");
+  lbt_check_signatures("POST LOGIC", lbt.run_doms);
+  for (int d = 0; d < MB_NDOM; d++) lbt_check_exit($sformatf("POST domain %0d", d), d);
+  for (int d = 2; d < MB_NDOM; d++)
+    check(lbt_iso_rise[d] > lbt_iso_fall[d-2], $sformatf(
+          "POST isolated domain %0d before domain %0d was released", d, d - 2));
+  img_check_bus("POST IMG", image.base, image.len, 0);
+  rd_check(IMG_CRC_REG, image.crc, '1, "POST IMG_CRC");
+  check_flt("POST");
+
+  // the slice that waited for the POST
+  if (BUILD == 0) begin
+    while (rts_busy !== 1'b1 && cycle < post_done_cycle + 40) @(posedge clk);
+    check(rts_busy === 1'b1, "no slice after the POST ended");
+    check_eq("slices up to the first one after the POST", rts_busy_rises - rises, 1);
+    check(arb.slice(MB_ENG_MBIST), "model: slice refused");
+    owner_check("slice after the POST");
+    wait (rts_busy === 1'b0);
+    arb.done(MB_ENG_MBIST);
+    rts_window(1'b0);
+    rts_wait_idle("slice after the POST");
+    rts_check_slices("slice after the POST");
+    rts_check_state("slice after the POST");
+    run_key(MB_TGT_SCHED, KEY_STOP);
+    arb.stop();
+    clocks(4);
+  end
+  owner_check("after the POST");
+  check_flt("after the POST");
+endtask
+
+// SOFTWARE OWNERS BESIDE EACH OTHER
+// A destructive March run on one memory owns mb_mbist. A second March key
+// and a keyed POST are refused, the image reader runs beside it and refuses
+// a second image key, and targets above the scheduler are ignored. In the
+// large build the scheduler is enabled meanwhile and its slice for the
+// memory waits until the software run has ended.
+task automatic test_owner_software();
+  img_case_t image;
+  bit done;
+  int m;
+  int unsigned rises;
+  longint unsigned sw_done;
+
+  m = (BUILD == 1) ? 1 : 4;
+  rts_begin();
+  arb = new(BUILD);
+  mem_model.mem_en = 16'(1 << m);
+  mem_write_config();
+  mem_fill_random(m);
+  for (int k = 0; k < MB_NMEM; k++) mem_destructive[k] = mem_model.mem_en[k];
+  mem_model.run_destructive();
+  if (BUILD == 0) begin
+    rts_model.item_en = 32'(1) << (16 + m);
+    rts_model.mem_words = 16;
+    rts_write_config();
+  end
+  wr(REG_STATUS, 32'h0000_00FF);
+
+  owner_key("software MBIST", MB_TGT_MBIST);
+  owner_check("software MBIST");
+  rd_check(REG_STATUS, 32'h1 << ST_SW_BUSY, 32'h0003_0000, "SW_BUSY");
+  rd_check(MBI_STATUS, 32'h1, 32'h1, "March engine busy");
+
+  owner_key("second MBIST", MB_TGT_MBIST);
+  owner_key("POST beside MBIST", MB_TGT_POST);
+  owner_refusals("refusals beside MBIST");
+
+  // the compare self-check needs only mb_lbist, so it runs beside the March
+  owner_selfcheck("self-check beside MBIST");
+  owner_check("self-check beside MBIST");
+  clocks(mb_tlm_pkg::LB_SELFCHK_CYCLES + 8);
+  arb.done(MB_ENG_LBIST);
+  rd_check(REG_STATUS, 32'h1 << ST_CHK_DONE, 32'h0000_0030, "CHK_DONE and CHK_FAIL beside MBIST");
+  wr(REG_STATUS, 32'h0000_0030);
+  owner_ignored("software MBIST");
+  owner_check("after the refusals");
+
+  // the image reader beside the March run, and a second image key
+  owner_image(image);
+  check(arb.key(MB_TGT_IMG) == mb_tlm_pkg::ARB_GRANTED, "model: IMG refused");
+  img_start(image.base, image.len);
+  owner_key("second IMG", MB_TGT_IMG);
+  owner_check("IMG beside MBIST");
+  owner_refusals("second IMG");
+  img_wait_done(40_000, "IMG beside MBIST");
+  arb.done(MB_ENG_CRC);
+  img_check_bus("IMG beside MBIST", image.base, image.len, 0);
+  img_check_result("IMG beside MBIST", mb_tlm_pkg::img_result(image.crc, image.trailer),
+                   image.crc, image.trailer, 0, 32'd0);
+  owner_check("after IMG");
+
+  // the scheduler enabled beside a software run: the slice waits
+  rises = rts_busy_rises;
+  if (BUILD == 0) begin
+    owner_key("scheduler beside MBIST", MB_TGT_SCHED);
+    rts_window(1'b1);
+    clocks(300);
+    rd_check(SCHED_SLICES, 32'h0, '1, "SLICES while software owns the March engine");
+    rd_check(SCHED_STATUS, 32'h7, 32'h0000_000F, "scheduler STATUS with a request waiting");
+    check_eq("slices while software owns the March engine", rts_busy_rises - rises, 0);
+  end
+
+  lbt_wait_status(ST_SW_DONE, mem_model.run_ops() + 20_000, done);
+  check(done, "software March run did not end");
+  sw_done = cycle;
+  arb.done(MB_ENG_MBIST);
+  rd_check(REG_STATUS, 32'h4, ST_SW_EVENTS, "SW_DONE and SW_FAIL of the March run");
+  wr(REG_STATUS, ST_SW_EVENTS);
+  rd_check(MBI_LOG_STAT, mem_model.log_stat_word(), '1, "March LOG_STAT");
+  mem_model.events(tlm);
+  mem_sb_settle(m);
+  owner_untouched("software MBIST", m);
+
+  if (BUILD == 0) begin
+    while (rts_busy !== 1'b1 && cycle < sw_done + 400) @(posedge clk);
+    check(rts_busy === 1'b1, "no slice once the software run ended");
+    check(arb.slice(MB_ENG_MBIST), "model: slice refused");
+    owner_check("slice after the software run");
+    wait (rts_busy === 1'b0);
+    arb.done(MB_ENG_MBIST);
+    rts_window(1'b0);
+    rts_wait_idle("slice after the software run");
+    rts_check_slices("slice after the software run");
+    rts_check_state("slice after the software run");
+    run_key(MB_TGT_SCHED, KEY_STOP);
+    arb.stop();
+    clocks(4);
+  end else begin
+    rd_check(MBI_RESULT, mem_model.result_word(), '1, "March RESULT");
+    rd_check(MBI_FAIL_MAP, mem_model.fail_map_word(), '1, "March FAIL_MAP");
+  end
+  mem_compare_macro(m, "after the software run");
+  owner_check("at the end");
+  check_flt("software owners");
+endtask
+
+// SLICE OWNERS
+// A logic slice owns mb_lbist and touches only its own domain. Every
+// software start but the image reader is refused while it runs, and the
+// image reader runs beside it. A memory slice then owns mb_mbist and
+// touches only its own memory.
+task automatic test_owner_slice();
+  img_case_t image;
+  logic [31:0] data;
+  int dom;
+  int seg;
+  int m;
+  longint unsigned start;
+  check(BUILD == 0, "owner_slice needs the scheduler of the large build");
+  dom = 1;
+  m = 14;
+  rts_begin();
+  mem_capture = -1;
+  arb = new(BUILD);
+  lbt.power_on_reset();
+  lbt_load(lbt_case_name("short"));
+  lbt_program();
+  mem_fill_random(m);
+
+  // logic slice
+  wr(SCHED_ITEM_EN, 32'(1) << dom);
+  owner_key("scheduler", MB_TGT_SCHED);
+  rd(SCHED_DOM_STATE0 + 16'(4 * dom), data);
+  seg = int'(data[1:0]);
+  while (!lbt.mask_service[seg]) seg = (seg + 1) % 4;
+  lbt_mon_clear();
+  lbt.run(MB_OWN_SLICE, LBT_CONTINUE, dom, seg);
+  rts_slices.delete();
+  rts_window(1'b1);
+
+  // the window closes as the first slice ends, so that no second one starts
+  fork
+    begin
+      wait (rts_busy === 1'b1);
+      wait (rts_busy === 1'b0);
+      rts_win = 1'b0;
+    end
+  join_none
+  start = cycle;
+  while (rts_busy !== 1'b1 && cycle - start < 200) @(posedge clk);
+  check(rts_busy === 1'b1, "logic slice did not start");
+  check(arb.slice(MB_ENG_LBIST), "model: logic slice refused");
+
+  owner_image(image);
+  check(arb.key(MB_TGT_IMG) == mb_tlm_pkg::ARB_GRANTED, "model: IMG refused");
+  img_start(image.base, image.len);
+  clocks(2);
+  check(rts_busy === 1'b1, "logic slice ended before the image run started");
+  owner_check("IMG beside a logic slice");
+  rd_check(REG_STATUS, (32'h1 << ST_SCHED_ON) | (32'h1 << ST_SW_BUSY), 32'h0007_0000,
+           "STATUS levels in a logic slice");
+
+  owner_key("LBIST during a slice", MB_TGT_LBIST);
+  owner_key("MBIST during a slice", MB_TGT_MBIST);
+  owner_key("POST during a slice", MB_TGT_POST);
+  owner_selfcheck("self-check during a slice");
+  owner_refusals("refusals during a logic slice");
+  owner_ignored("logic slice");
+
+  img_wait_done(40_000, "IMG beside a logic slice");
+  arb.done(MB_ENG_CRC);
+  img_check_bus("IMG beside a logic slice", image.base, image.len, 0);
+  img_check_result("IMG beside a logic slice", mb_tlm_pkg::img_result(image.crc, image.trailer),
+                   image.crc, image.trailer, 0, 32'd0);
+
+  while ((rts_busy === 1'b1 || rts_win === 1'b1) && cycle - start < 200_000) @(posedge clk);
+  check(rts_busy === 1'b0, "logic slice did not end");
+  check_eq("logic slices", rts_slices.size(), 1);
+  arb.done(MB_ENG_LBIST);
+  clocks(8);
+  rd_check(SCHED_LAST, {1'b1, 2'b00, 5'(dom), 1'b0, lbt.result}, '1, "LAST of the logic slice");
+  lbt_check_result("logic slice");
+  lbt_check_signatures("logic slice", '{dom});
+  lbt_check_ports("logic slice", '{dom});
+  for (int d = 0; d < MB_NDOM; d++) begin
+    if (d == dom) continue;
+    check(lbt_iso_rise[d] < 0 && lbt_shift[d] == 0 && lbt_rst_pulses[d] == 0, $sformatf(
+          "logic slice of domain %0d reached domain %0d", dom, d));
+  end
+  owner_untouched("logic slice", -1);
+  owner_check("after the logic slice");
+
+  // memory slice
+  rd(SCHED_COVERED, data);
+  rts_model.covered = data;
+  rts_model.item_en = 32'(1) << (16 + m);
+  rts_model.mem_words = 24;
+  rts_model.slices = 1;
+  rts_slices.delete();
+  rts_write_config();
+  mem_capture = MEM_CAPTURE_ALL;
+  mem_trace.delete();
+  lbt_mon_clear();
+  rts_window(1'b1);
+  wait (rts_busy === 1'b1);
+  check(arb.slice(MB_ENG_MBIST), "model: memory slice refused");
+  owner_check("memory slice");
+  wait (rts_busy === 1'b0);
+  arb.done(MB_ENG_MBIST);
+  rts_window(1'b0);
+  rts_wait_idle("memory slice");
+  for (int d = 0; d < MB_NDOM; d++)
+    check(lbt_iso_rise[d] < 0, $sformatf("memory slice isolated domain %0d", d));
+  owner_untouched("memory slice", m);
+  rts_check_slices("memory slice");
+  rts_check_state("memory slice");
+
+  run_key(MB_TGT_SCHED, KEY_STOP);
+  arb.stop();
+  clocks(4);
+  owner_check("after the stop key");
+  rd_check(REG_STATUS, 32'h0, 32'h0007_0000, "STATUS levels after the stop key");
+  check_flt("slice owners");
+endtask
