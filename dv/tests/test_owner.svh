@@ -440,3 +440,55 @@ task automatic test_owner_slice();
   rd_check(REG_STATUS, 32'h0, 32'h0007_0000, "STATUS levels after the stop key");
   check_flt("slice owners");
 endtask
+
+// SOFTWARE LOGIC RUNS REFUSED AT START, AND THE SELF-CHECK BY RUN KEY
+// Each configuration error ends the run at its start with its code, a
+// non-fatal event and no isolation request. A run key with mode bit 4 runs
+// the compare self-check as a software run, which ends with SW_DONE.
+localparam logic [5:0] OWN_RUN_MODE_3 = 6'b000011;
+localparam logic [5:0] OWN_KEY_SELFCHK = 6'b010000;
+
+task automatic test_lbist_sw_start();
+  int dom;
+  lbt_setup(lbt_case_name("short"));
+  arb = new(BUILD);
+  dom = (BUILD == 1) ? 0 : 2;
+  lbt.mask_sw = 4'h3;
+  lbt_program_run();
+
+  lbt_set_domains(4'b0000);
+  lbt_sw_run("no_domain");
+  if (BUILD == 0) begin
+    lbt_set_domains(4'b0111);
+    lbt_sw_run("three_domains");
+  end else begin
+    lbt_set_domains(4'b0010);
+    lbt_sw_run("domain_outside_build");
+  end
+  lbt_set_domains(4'(1 << dom));
+  lbt_sw_run("run_mode_3", OWN_RUN_MODE_3);
+  lbt.mask_sw = 4'h0;
+  lbt_program_run();
+  lbt_sw_run("empty_software_mask");
+  lbt.mask_sw = 4'h3;
+  lbt_program_run();
+
+  // a continue of two lanes that stopped at different intervals
+  if (BUILD == 0) begin
+    lbt_set_domains(4'b0001, 2);
+    lbt_sw_run("lane0_two_intervals");
+    lbt_set_domains(4'b0010, 3);
+    lbt_sw_run("lane1_three_intervals");
+    lbt_set_domains(4'b0011);
+    lbt_sw_run("pair_continue_apart", LBT_CONTINUE);
+  end
+  owner_check("after the refused runs");
+
+  // compare self-check through the run key, then with fault insertion
+  lbt_set_domains(BUILD == 1 ? 4'b0001 : 4'b1010);
+  lbt_sw_run("selfcheck_by_key", OWN_KEY_SELFCHK);
+  rd_check(REG_STATUS, 32'h0, 32'h0000_0030, "CHK_DONE after a self-check by run key");
+  lbt_sw_run("selfcheck_fault_by_key", OWN_KEY_SELFCHK | LBT_FAULT);
+  check(lbt.result[15:8] == MB_CODE_SELFCHK, "model: self-check with fault insertion passed");
+  owner_check("after the self-checks");
+endtask
