@@ -10,6 +10,7 @@ task automatic run_test_sched(input string name, output bit found);
     `TB_TEST(rts_close_cycle)
     `TB_TEST(rts_held_ack)
     `TB_TEST(rts_spacing)
+    `TB_TEST(rts_prepared)
     `TB_TEST(owner_post)
     `TB_TEST(owner_software)
     `TB_TEST(owner_slice)

@@ -272,3 +272,67 @@ task automatic test_rts_spacing();
   rts_check_state("long window");
   check_flt("slice spacing");
 endtask
+
+// SETTINGS TAKEN WHEN A SLICE IS PREPARED
+// MEM_WORDS and ITEM_EN are written while a slice of memory 2 runs. That
+// slice keeps its 64 words, the next ones take 8, and memory 2, now
+// disabled, keeps its state and resumes from it once it is enabled again.
+task automatic win_slices_until(input int unsigned count, input string what);
+  int unsigned rises;
+  longint unsigned from;
+  rises = rts_busy_rises;
+  from = cycle;
+  rts_window(1'b1);
+  while (rts_busy_rises < rises + count && cycle < from + 20_000) @(posedge clk);
+  wait (rts_busy === 1'b0);
+  rts_window(1'b0);
+  rts_wait_idle(what);
+endtask
+
+task automatic test_rts_prepared();
+  logic [31:0] data;
+  check(BUILD == 0, "rts_prepared needs the scheduler of the large build");
+  rts_begin();
+  rts_model.item_en = 32'h0084_0000;  // memories 2 and 7
+  rts_model.mem_words = 64;
+  rts_write_config();
+  mem_fill_random(2);
+  mem_fill_random(7);
+  rts_enable();
+
+  rts_window(1'b1);
+  wait (rts_busy === 1'b1);
+  clocks(40);
+  wr(SCHED_MEM_WORDS, 32'd8);
+  wr(SCHED_ITEM_EN, 32'h0080_0000);
+  wait (rts_busy === 1'b0);
+  clocks(2);
+  check_eq("slices done at the writes", rts_slices.size(), 1);
+  rts_check_slices("slice running at the writes");
+  rts_model.item_en = 32'h0080_0000;
+  rts_model.mem_words = 8;
+  wait (rts_busy === 1'b1);
+  wait (rts_busy === 1'b0);
+  rts_window(1'b0);
+  rts_wait_idle("after the writes");
+  rts_check_slices("after the writes");
+  rts_check_state("after the writes");
+  rd_check(SCHED_MEM_STATE0 + 16'(4 * 2), {4'd0, 12'd64, 4'd0, 12'd64}, '1,
+           "MEM_STATE2 kept while disabled");
+
+  win_slices_until(3, "memory 7 alone");
+  rts_check_slices("memory 7 alone");
+  rts_check_state("memory 7 alone");
+  rd_check(SCHED_MEM_STATE0 + 16'(4 * 2), {4'd0, 12'd64, 4'd0, 12'd64}, '1,
+           "MEM_STATE2 still kept");
+
+  // enabled again, memory 2 resumes at word 64 on its turn
+  wr(SCHED_ITEM_EN, 32'h0084_0000);
+  rts_model.item_en = 32'h0084_0000;
+  win_slices_until(4, "both memories again");
+  rts_check_slices("both memories again");
+  rts_check_state("both memories again");
+  rd(SCHED_MEM_STATE0 + 16'(4 * 2), data);
+  check(data[11:0] > 64, "memory 2 did not resume");
+  check_flt("settings taken at preparation");
+endtask
