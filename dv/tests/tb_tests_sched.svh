@@ -6,11 +6,13 @@ task automatic run_test_sched(input string name, output bit found);
   found = 1'b0;
   if (mem_model == null) mem_model = new(BUILD);
   if (lbt == null) lbt = new(BUILD);
+  if (clk_model == null) clk_model = new(BUILD);
   fork
     `TB_TEST(rts_close_cycle)
     `TB_TEST(rts_held_ack)
     `TB_TEST(rts_spacing)
     `TB_TEST(rts_prepared)
+    `TB_TEST(rts_clock_fault)
     `TB_TEST(owner_post)
     `TB_TEST(owner_software)
     `TB_TEST(owner_slice)

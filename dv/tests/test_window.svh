@@ -336,3 +336,61 @@ task automatic test_rts_prepared();
   check(data[11:0] > 64, "memory 2 did not resume");
   check_flt("settings taken at preparation");
 endtask
+
+// CLOCK FAILURE DURING SLICES
+// A monitored clock that stops is a fatal fault, but only a supply event
+// and the stop key disable the scheduler. The slice that is running when
+// the loss is flagged finishes whole, and slices go on in the same window.
+task automatic test_rts_clock_fault();
+  int m;
+  int unsigned rises;
+  longint unsigned from;
+  check(BUILD == 0, "rts_clock_fault needs the scheduler of the large build");
+  m = 10;
+  rts_begin();
+  clk_model.power_on_reset();
+  clkm_clear_counts();
+  wr(FLT_MIN_ACT, 32'd16);
+  clkm_program();
+  clkm_plan_sources();
+  @(posedge clk);
+  clkm_post_start(CLKM_STG_CLK);
+  clkm_post_wait("CLK stage");
+  rd_check(CLKM_RESULT, {9'd0, MB_ST_PASS, MB_UNIT_CLK, 16'd0}, '1, "CLK stage");
+  check(err_n === 1'b1 && clk_degraded === 1'b0, "clock fault before the slices");
+
+  rts_model.item_en = 32'(1) << (16 + m);
+  rts_model.mem_words = 64;
+  rts_write_config();
+  mem_fill_random(m);
+  rts_enable();
+  rts_window(1'b1);
+  wait (rts_busy === 1'b1);
+  clocks(100);
+
+  // clock 2 stops inside the slice
+  clkm_stop(2);
+  from = cycle;
+  while (err_n !== 1'b0 && cycle < from + 3_000) @(posedge clk);
+  check(err_n === 1'b0, "the stopped clock was not flagged");
+  figure("rts_clock_fault_flag_cycles", cycle - from);
+
+  // the event crosses from clk_ref after the fatal flop has set
+  from = cycle;
+  while (clk_degraded !== 1'b1 && cycle < from + 200) @(posedge clk);
+  check(clk_degraded === 1'b1, "clk_degraded_o low after the clock fault");
+  rd_check(SCHED_STATUS, 32'h3, 32'h0000_0003, "scheduler STATUS after the clock fault");
+  rd_check(FLT_STATUS, 32'h1 << MB_SRC_CLK, (32'h1 << MB_SRC_CLK) | (32'h1 << MB_SRC_SUP),
+           "fault STATUS after the clock fault");
+
+  rises = rts_busy_rises;
+  from = cycle;
+  while (rts_busy_rises < rises + 2 && cycle < from + 5_000) @(posedge clk);
+  check(rts_busy_rises >= rises + 2, "slices stopped after the clock fault");
+  wait (rts_busy === 1'b0);
+  rts_window(1'b0);
+  rts_wait_idle("clock fault");
+  rts_check_slices("clock fault");
+  rts_check_state("clock fault");
+  rd_check(SCHED_PREEMPTS, 32'h0, '1, "slices preempted by the clock fault");
+endtask
