@@ -168,6 +168,29 @@ scheduler tests is because the small build has no scheduler.
        where the engines are missing), ``SW_DONE`` and ``SW_FAIL``,
        self-check without fault insertion and its own stop key
      - Run arbiter; DR7 (partly, without the scheduler)
+   * - ``owner_post``
+     - Keyed POST with MEM (a two-element program on one memory), LOGIC
+       and IMG. ``OWNER`` shows POST on the three engines and on nothing
+       else, the image, self-check and LBIST keys are refused with their
+       items, targets above the scheduler are ignored, and in the large
+       build the scheduler enabled during the POST starts its first slice
+       only after ``post_done_o``. Records, signatures, the exit path of
+       each pair and the image transfers against the models. Both builds.
+     - Run arbiter; Stages and engines
+   * - ``owner_software``
+     - A software March run owns mb_mbist while a second March key, a
+       keyed POST and (while the image runs) a second image key are
+       refused, and the self-check and the image reader run beside it. In
+       the large build the scheduler is enabled meanwhile, its request
+       waits with ``SLICES`` at zero, and the slice starts once the
+       software run has ended. Both builds.
+     - Run arbiter; Run-time scheduler, Interactions
+   * - ``owner_slice``
+     - A logic slice owns mb_lbist and reaches only its own domain, every
+       software start but the image reader is refused while it runs, and
+       the image reader runs beside it. A memory slice then owns mb_mbist
+       and touches only its memory.
+     - Run arbiter; Scheduler handshake
    * - ``flt_w1c``
      - W1C of a status bit in the cycle of its event (bit stays set) and
        one to three cycles later (bit clears), in window 2 and window 0
@@ -577,6 +600,40 @@ scheduler tests is because the small build has no scheduler.
        preempted domain and the memories miss their period.
      - Run-time scheduler, Rotation and Period-miss fault; requirement on
        transparent slices
+   * - ``rts_close_cycle``
+     - The window held open 1 to 9 cycles, twice over two memories. Closed
+       before the request rises, no slice starts and the rotation stays.
+       Closed after the request rose in an open window, the slice is
+       granted, preempted within 64 cycles and counted as a turn. Where
+       the window is seen closed in the very cycle the request rises, the
+       specification gives no outcome, and the test prints what happened
+       (``FIGURE rts_close_at_request_granted``) and checks the counts
+       against it.
+     - Run-time scheduler, Windows and slices, Preemption and Rotation
+   * - ``rts_held_ack``
+     - Logic slices withdrawn at offsets around a late acknowledge that
+       then stays high for 4 to 200 cycles. ``rts_busy_o`` must be low
+       within 64 cycles of the window closing, a domain that was never
+       clamped gets no reset, and no request rises while the acknowledge
+       is high. This is a known failure, since the design holds the slice
+       until the acknowledge falls.
+     - Requirement on the 64-cycle release; Run-time scheduler,
+       Preemption; Logic self-test, Isolation
+   * - ``rts_spacing``
+     - Twelve memory slices in one window with ``rts_busy_o`` low for
+       seven cycles between them, and a domain item with no service
+       segment that is never isolated.
+     - Run-time scheduler, Items and Windows and slices
+   * - ``rts_prepared``
+     - ``MEM_WORDS`` and ``ITEM_EN`` written during a slice apply from the
+       next one. A disabled memory keeps its state and resumes from it
+       when it is enabled again.
+     - Run-time scheduler, Registers and Rotation
+   * - ``rts_clock_fault``
+     - A monitored clock stops during a slice. ``err_n_o`` falls and
+       ``clk_degraded_o`` rises, but the scheduler stays enabled, the slice
+       finishes whole and slices go on.
+     - Run-time scheduler, Interactions; Sequencer, Stops
    * - ``lbist_sw``
      - Keyed software run of one domain and of a pair, with signatures and
        port activity against the model. Both builds.
@@ -686,6 +743,13 @@ scheduler tests is because the small build has no scheduler.
        first interval resumes from the shadow past a zero seed of its
        segment.
      - Logic self-test, Runs; Run-time scheduler, Windows and slices
+   * - ``lbist_sw_start``
+     - Software runs with no domain, three domains or one outside the
+       build, run mode 3, an empty software mask and a pair continue from
+       different points end at start with their codes and no isolation.
+       A run key with mode bit 4 runs the compare self-check as a software
+       run, with and without fault insertion. Both builds.
+     - Logic self-test, Runs; Sequencer, Run arbiter
    * - ``post_full_pass``
      - Strap POST with every engine passing while the boot software
        programs the later stages during SUP, then a keyed POST with
@@ -846,6 +910,10 @@ records. Each mutant names the test or unit run that must kill it.
 Open items
 ----------
 
+- ``rts_held_ack`` fails. A slice withdrawn while the domain's
+  acknowledge is high keeps ``rts_busy_o`` high until the acknowledge
+  falls, so the release takes the hold time plus 11 cycles (107 cycles
+  for a hold of 96).
 - ``rts_rotation`` and ``rts_short_windows`` fail. The scheduler keeps
   the rotation on a preempted item, so a domain whose interval never fits
   a window takes every window and no memory is tested again.
