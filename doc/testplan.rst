@@ -634,6 +634,11 @@ scheduler tests is because the small build has no scheduler.
        ``clk_degraded_o`` rises, but the scheduler stays enabled, the slice
        finishes whole and slices go on.
      - Run-time scheduler, Interactions; Sequencer, Stops
+   * - ``rts_mixed_rotation``
+     - Domains 0 and 3 and memories 1 and 15 in one long window: twelve
+       whole slices in the order 0, 3, 17, 31, domain results against the
+       logic model, resume addresses, and both domains covered.
+     - Run-time scheduler, Rotation and Coverage and age
    * - ``lbist_sw``
      - Keyed software run of one domain and of a pair, with signatures and
        port activity against the model. Both builds.

@@ -13,6 +13,7 @@ task automatic run_test_sched(input string name, output bit found);
     `TB_TEST(rts_spacing)
     `TB_TEST(rts_prepared)
     `TB_TEST(rts_clock_fault)
+    `TB_TEST(rts_mixed_rotation)
     `TB_TEST(owner_post)
     `TB_TEST(owner_software)
     `TB_TEST(owner_slice)

@@ -394,3 +394,72 @@ task automatic test_rts_clock_fault();
   rts_check_state("clock fault");
   rd_check(SCHED_PREEMPTS, 32'h0, '1, "slices preempted by the clock fault");
 endtask
+
+// ROTATION OVER PASSING DOMAIN SLICES AND MEMORY SLICES
+// Domains 0 and 3 and memories 1 and 15 share one long window. Each slice
+// runs whole, the items take turns in the order 0, 3, 17, 31, and both
+// service segments of a domain passing mark it covered, while the memories
+// are far from their 4,096 words.
+task automatic test_rts_mixed_rotation();
+  int unsigned rises;
+  longint unsigned from;
+  check(BUILD == 0, "rts_mixed_rotation needs the scheduler of the large build");
+  rts_begin();
+  lbt.power_on_reset();
+  lbt_load(lbt_case_name("short"));
+  lbt_program();
+  rts_model.item_en = 32'h8002_0009;  // domains 0 and 3, memories 1 and 15
+  rts_model.mem_words = 32;
+  rts_write_config();
+  mem_fill_random(1);
+  mem_fill_random(15);
+  rts_enable();
+
+  rises = rts_busy_rises;
+  from = cycle;
+  rts_window(1'b1);
+  while (rts_busy_rises < rises + 12 && cycle < from + 200_000) @(posedge clk);
+  wait (rts_busy === 1'b0);
+  rts_window(1'b0);
+  rts_wait_idle("mixed rotation");
+  check_eq("slices in the window", rts_slices.size(), 12);
+
+  while (rts_slices.size() != 0) begin
+    rts_slice_t slice;
+    rts_words_t words;
+    int predicted;
+    int observed;
+    int run_seg;
+    logic [22:0] result;
+    slice = rts_slices.pop_front();
+    words = rts_slice_words(slice);
+    predicted = rts_model.prepare(lbt.mask_service);
+    observed = (words.mem >= 0) ? mb_tlm_pkg::RTS_FIRST_MEM_ITEM + words.mem : slice.dom;
+    check_eq($sformatf("slice at %0d: item", slice.start), observed, predicted);
+    if (observed != predicted) break;
+    run_seg = 0;
+    if (words.mem >= 0) begin
+      check_eq($sformatf("slice at %0d: first word", slice.start), words.first,
+               rts_model.mem_addr[words.mem]);
+      check_eq($sformatf("slice at %0d: words", slice.start), words.complete, rts_model.mem_words);
+      result = {MB_ST_PASS, MB_UNIT_MBIST, MB_CODE_NONE, 8'd0};
+      rts_model.slice_end(observed, 0, rts_model.mem_words, result,
+                          (words.first + words.complete) % 4096, lbt.mask_service);
+      mem_compare_macro(words.mem, $sformatf("slice at %0d", slice.start));
+    end else begin
+      run_seg = rts_model.segment(observed, lbt.mask_service);
+      lbt.run(MB_OWN_SLICE, LBT_CONTINUE, observed, run_seg);
+      result = lbt.result;
+      check(result[22:20] == MB_ST_PASS, "model: domain slice does not pass");
+      rts_model.slice_end(observed, run_seg, rts_model.mem_words, result, 0, lbt.mask_service);
+    end
+    rts_last_item = observed;
+    rts_last_result = result;
+    rts_last_valid = 1'b1;
+  end
+  mem_trace.delete();
+  rts_check_state("mixed rotation");
+  rd_check(SCHED_COVERED, 32'h0000_0009, 32'h8002_0009, "COVERED after three turns each");
+  rd_check(SCHED_PREEMPTS, 32'h0, '1, "PREEMPTS");
+  check_flt("mixed rotation");
+endtask
