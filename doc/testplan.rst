@@ -175,7 +175,9 @@ scheduler tests is because the small build has no scheduler.
        items, targets above the scheduler are ignored, and in the large
        build the scheduler enabled during the POST starts its first slice
        only after ``post_done_o``. Records, signatures, the exit path of
-       each pair and the image transfers against the models. Both builds.
+       each pair and the image transfers against the models. A second POST
+       with LOGIC alone starts no conversion, March access or image
+       transfer. Both builds.
      - Run arbiter; Stages and engines
    * - ``owner_software``
      - A software March run owns mb_mbist while a second March key, a
@@ -183,7 +185,8 @@ scheduler tests is because the small build has no scheduler.
        refused, and the self-check and the image reader run beside it. In
        the large build the scheduler is enabled meanwhile, its request
        waits with ``SLICES`` at zero, and the slice starts once the
-       software run has ended. Both builds.
+       software run has ended. A wrong key then stops a second March run
+       with the aborted result. Both builds.
      - Run arbiter; Run-time scheduler, Interactions
    * - ``owner_slice``
      - A logic slice owns mb_lbist and reaches only its own domain, every

@@ -84,6 +84,29 @@ task automatic owner_untouched(input string what, input int m);
     if (k != m) check_eq($sformatf("%s: test accesses of memory %0d", what, k), mem_test_ops[k], 0);
 endtask
 
+// owner_watch_post(seen, other): OWNER polled until the POST ends; seen
+// marks the engines shown as owned by POST, other any other owner
+task automatic owner_watch_post(output bit seen[mb_tlm_pkg::NSTG], output bit other);
+  logic [31:0] data;
+  bit done;
+  foreach (seen[e]) seen[e] = 1'b0;
+  other = 1'b0;
+  while (post_done !== 1'b1 && cycle - post_start_cycle < 400_000) begin
+    rd(SEQ_OWNER, data);
+    if (post_done === 1'b1) break;
+    for (int e = 0; e < mb_tlm_pkg::NSTG; e++) begin
+      if (data[2*e+:2] == MB_OWN_POST) seen[e] = 1'b1;
+      else if (data[2*e+:2] != MB_OWN_NONE) other = 1'b1;
+    end
+    if (BUILD == 0 && rts_busy === 1'b1 && post_done !== 1'b1) begin
+      fail("slice started during the POST");
+      break;
+    end
+  end
+  wait_post_done(20, done);
+  check(done, "POST did not finish");
+endtask
+
 // POST OWNS MEM, LOGIC AND IMG
 // MEM runs a programmed two-element March on one memory, LOGIC the short
 // case and IMG a good image beside MEM. Requests from software meet the
@@ -93,12 +116,12 @@ endtask
 task automatic test_owner_post();
   img_case_t image;
   logic [31:0] img_rec;
-  logic [31:0] data;
   bit seen[mb_tlm_pkg::NSTG];
   bit other;
-  bit done;
   int m;
   int unsigned rises;
+  int unsigned ops;
+  int unsigned convs;
 
   m = (BUILD == 1) ? 2 : 9;
   rts_begin();
@@ -151,23 +174,7 @@ task automatic test_owner_post();
     rts_window(1'b1);
   end
 
-  // owners while the POST runs
-  foreach (seen[e]) seen[e] = 1'b0;
-  other = 1'b0;
-  while (post_done !== 1'b1 && cycle - post_start_cycle < 400_000) begin
-    rd(SEQ_OWNER, data);
-    if (post_done === 1'b1) break;
-    for (int e = 0; e < mb_tlm_pkg::NSTG; e++) begin
-      if (data[2*e+:2] == MB_OWN_POST) seen[e] = 1'b1;
-      else if (data[2*e+:2] != MB_OWN_NONE) other = 1'b1;
-    end
-    if (BUILD == 0 && rts_busy === 1'b1 && post_done !== 1'b1) begin
-      fail("slice started during the POST");
-      break;
-    end
-  end
-  wait_post_done(20, done);
-  check(done, "POST did not finish");
+  owner_watch_post(seen, other);
   figure("owner_post_cycles", post_done_cycle - post_start_cycle);
   check(seen[MB_ENG_MBIST] && seen[MB_ENG_LBIST] && seen[MB_ENG_CRC], $sformatf(
         "OWNER never showed POST on MBIST %0d, LBIST %0d, CRC %0d", seen[MB_ENG_MBIST],
@@ -214,6 +221,34 @@ task automatic test_owner_post();
   end
   owner_check("after the POST");
   check_flt("after the POST");
+
+  // a second POST with LOGIC alone: the disabled stages start nothing
+  ops = mem_test_ops[m];
+  convs = adc_convs.size();
+  ahb_clear();
+  tlm.stg_en = 5'b01000;
+  seq_configure();
+  lbt_mon_clear();
+  lbt.run(MB_OWN_POST);
+  tlm.set_engine(MB_STG_LOGIC, lbt.result[22:20], MB_UNIT_LBIST, lbt.result[15:8], lbt.result[7:0],
+                 1000);
+  check(arb.key(MB_TGT_POST) == mb_tlm_pkg::ARB_GRANTED, "model: second POST refused");
+  post_start_key();
+  owner_watch_post(seen, other);
+  arb.post_end();
+  tlm.post();
+  check(post_pass === tlm.post_pass, "post_pass_o of the second POST");
+  check_bank("POST with LOGIC alone");
+  lbt_check_result("LOGIC alone");
+  check(seen[MB_ENG_LBIST], "OWNER never showed POST on LBIST in the second POST");
+  for (int e = 0; e < mb_tlm_pkg::NSTG; e++)
+    if (e != MB_ENG_LBIST) check(!seen[e], $sformatf("disabled stage: engine %0d owned", e));
+  check(!other, "OWNER showed another owner during the second POST");
+  check_eq("test accesses in the second POST", mem_test_ops[m] - ops, 0);
+  check_eq("image transfers in the second POST", ahb_log.size(), 0);
+  check_eq("conversions in the second POST", adc_convs.size() - convs, 0);
+  owner_check("after the second POST");
+  check_flt("after the second POST");
 endtask
 
 // SOFTWARE OWNERS BESIDE EACH OTHER
@@ -221,7 +256,8 @@ endtask
 // and a keyed POST are refused, the image reader runs beside it and refuses
 // a second image key, and targets above the scheduler are ignored. In the
 // large build the scheduler is enabled meanwhile and its slice for the
-// memory waits until the software run has ended.
+// memory waits until the software run has ended. A wrong key then stops a
+// second March run.
 task automatic test_owner_software();
   img_case_t image;
   bit done;
@@ -318,6 +354,23 @@ task automatic test_owner_software();
     rd_check(MBI_FAIL_MAP, mem_model.fail_map_word(), '1, "March FAIL_MAP");
   end
   mem_compare_macro(m, "after the software run");
+  owner_check("after the software run");
+
+  // a wrong key stops the next March run with the aborted result
+  wr(REG_STATUS, 32'h0000_00FF);
+  owner_key("March run to be stopped", MB_TGT_MBIST);
+  owner_check("March run to be stopped");
+  clocks(2_000);
+  run_key(MB_TGT_MBIST, 4'h3);
+  arb.stop();
+  lbt_wait_status(ST_SW_DONE, 2_000, done);
+  check(done, "stopped March run did not end");
+  arb.done(MB_ENG_MBIST);
+  rd_check(MBI_RESULT, {9'd0, MB_ST_ABORTED, MB_UNIT_MBIST, 16'd0}, '1, "RESULT of a stopped run");
+  rd_check(REG_STATUS, 32'hC, ST_SW_EVENTS, "SW_DONE and SW_FAIL of a stopped run");
+  rd_check(MBI_STATUS, 32'h0, 32'h1, "March engine busy after the stop");
+  mem_sb_forget(m);
+  mem_overwritten[m] = 1'b0;
   owner_check("at the end");
   check_flt("software owners");
 endtask
