@@ -424,6 +424,12 @@ scheduler tests is because the small build has no scheduler.
        status, ``post_pass_o``, ``IMG_CRC`` and ``IMG_TRAILER`` are checked
        against the model. Both builds.
      - Sequencer, Normal operation; Boot-image reader, Results
+   * - ``img_post_config``
+     - The reset image length of zero, an odd length, an unaligned base
+       and an image past the top of the address space each fail the IMG
+       stage of a keyed POST with the configuration code, no bus transfer,
+       a non-fatal event and ``err_n_o`` high. Both builds.
+     - Boot-image reader, Results; Sequencer, Normal operation
    * - ``post_img_supply``
      - IMG fails its CRC and waits in the pending slot while MEM runs, then
        rail 1 fails. IMG keeps its failure, the running and later stages

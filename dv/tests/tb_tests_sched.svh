@@ -18,6 +18,7 @@ task automatic run_test_sched(input string name, output bit found);
     `TB_TEST(owner_software)
     `TB_TEST(owner_slice)
     `TB_TEST(lbist_sw_start)
+    `TB_TEST(img_post_config)
   join
 `ifndef MB_TB_GATE
   if (found && name.substr(0, 2) == "rts") begin

@@ -545,3 +545,55 @@ task automatic test_lbist_sw_start();
   check(lbt.result[15:8] == MB_CODE_SELFCHK, "model: self-check with fault insertion passed");
   owner_check("after the self-checks");
 endtask
+
+// IMAGE CONFIGURATION ERRORS IN THE IMG STAGE
+// The reset image length of zero, a length that is not a multiple of 4, an
+// unaligned base and an image past the top of the address space each fail
+// the IMG stage of a keyed POST at its start, with no bus transfer and only
+// the non-fatal configuration event.
+typedef struct {
+  string       name;
+  logic [31:0] base;
+  logic [31:0] len;
+} owner_img_range_t;
+
+localparam owner_img_range_t OWN_IMG_RANGES[4] = '{
+    '{"reset_length", 32'h0000_0000, 32'h0000_0000},
+    '{"odd_length", 32'h0000_0100, 32'h0000_0106},
+    '{"unaligned_base", 32'h0000_0102, 32'h0000_0100},
+    '{"past_the_top", 32'hFFFF_FF00, 32'h0000_0104}
+};
+
+task automatic test_img_post_config();
+  bit done;
+  power_on_reset();
+  engines_setup();
+  arb = new(BUILD);
+  foreach (OWN_IMG_RANGES[i]) begin
+    string what;
+    logic [31:0] rec;
+    what = {"IMG stage, ", OWN_IMG_RANGES[i].name};
+    check(mb_tlm_pkg::img_cfg_bad(OWN_IMG_RANGES[i].base, OWN_IMG_RANGES[i].len), {
+          what, ": model does not call it a configuration error"});
+    rec = mb_tlm_pkg::record(MB_ST_FAIL, MB_UNIT_CRC, MB_CODE_IMG_CFG, 8'd0);
+    wr(IMG_BASE_REG, OWN_IMG_RANGES[i].base);
+    wr(IMG_LEN_REG, OWN_IMG_RANGES[i].len);
+    ahb_clear();
+    tlm.stg_en = 5'b10000;
+    seq_configure();
+    tlm.set_engine(MB_STG_IMG, rec[2:0], rec[7:4], rec[15:8], rec[23:16], 2);
+    check(arb.key(MB_TGT_POST) == mb_tlm_pkg::ARB_GRANTED, "model: POST refused");
+    post_start_key();
+    wait_post_done(200, done);
+    check(done, {what, ": POST did not finish"});
+    arb.post_end();
+    tlm.post();
+    mb_tlm_pkg::eng_post_events(tlm);
+    check(post_pass === 1'b0, {what, ": post_pass_o high"});
+    check_bank(what);
+    check_flt(what);
+    check_eq({what, ": bus transfers"}, ahb_log.size(), 0);
+    check(err_n === 1'b1, {what, ": err_n_o low for a configuration error"});
+    owner_check(what);
+  end
+endtask
