@@ -617,7 +617,8 @@ scheduler tests is because the small build has no scheduler.
        the window is seen closed in the very cycle the request rises, the
        specification gives no outcome, and the test prints what happened
        (``FIGURE rts_close_at_request_granted``) and checks the counts
-       against it.
+       against it. The same edges on a domain item clamp nothing and leave
+       its lane state as it was.
      - Run-time scheduler, Windows and slices, Preemption and Rotation
    * - ``rts_held_ack``
      - Logic slices withdrawn at offsets around a late acknowledge that

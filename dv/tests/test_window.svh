@@ -36,6 +36,7 @@ task automatic test_rts_close_cycle();
   int granted_at_request;
   int released;
   int unsigned rises_before;
+  logic [31:0] dom_state;
   logic [31:0] slices;
   logic [31:0] data;
   check(BUILD == 0, "rts_close_cycle needs the scheduler of the large build");
@@ -99,6 +100,45 @@ task automatic test_rts_close_cycle();
   rts_wait_idle("full window");
   rts_check_slices("full window");
   rts_check_state("full window");
+
+  // The same edges on a domain: a slice cut this early never reaches the
+  // isolation request or moves the lane.
+  wr(SCHED_ITEM_EN, 32'h0000_0002);
+  rd(SCHED_DOM_STATE0 + 16'h4, dom_state);
+  for (int open = 1; open <= WIN_CLOSE_MAX; open++) begin
+    string what;
+    logic [31:0] preempts;
+    bit rose;
+    what = $sformatf("domain 1, window open %0d cycles", open);
+    rd(SCHED_SLICES, slices);
+    rd(SCHED_PREEMPTS, preempts);
+    lbt_mon_clear();
+    rises_before = rts_busy_rises;
+    win_open_for(open);
+    win_release(what, 200, released);
+    clocks(8);
+    rts_slices.delete();
+    rose = rts_busy_rises != rises_before;
+    rd_check(SCHED_SLICES, slices + rose, '1, {what, ": SLICES"});
+    rd_check(SCHED_PREEMPTS, preempts + rose, '1, {what, ": PREEMPTS"});
+    rd_check(SCHED_DOM_STATE0 + 16'h4, dom_state, '1, {what, ": DOM_STATE1"});
+    check(lbt_clamp_rise[1] < 0 && lbt_rst_pulses[1] == 0, {what, ": domain clamped or reset"});
+    if (open < WIN_SEEN_CLOSED_AT_REQUEST) begin
+      check(!rose && lbt_iso_rise[1] < 0, {what, ": slice or request in a window closed before its request"});
+    end else if (open > WIN_SEEN_CLOSED_AT_REQUEST) begin
+      check(rose, {what, ": no slice although the request came in an open window"});
+    end else begin
+      figure("rts_close_at_request_granted_domain", rose);
+      granted_at_request += rose;
+    end
+    if (rose) begin
+      rd_check(SCHED_LAST, {1'b1, 2'd0, 5'd1, 1'b0, MB_ST_ABORTED, MB_UNIT_LBIST, 16'd0}, '1,
+               {what, ": LAST"});
+      check(released >= 0 && released <= mb_tlm_pkg::RTS_RELEASE_LIMIT, $sformatf(
+            "%s: released %0d cycles after the window closed", what, released));
+    end
+    win_wait_ack_low(what, 1);
+  end
   figure("rts_close_at_request_granted", granted_at_request);
   check_flt("window edges");
 endtask
