@@ -34,7 +34,7 @@ class mb_tlm_arb;
     return 1'b1;
   endfunction
 
-  // key(target): a keyed start; a granted software run owns its engine
+  // key(target): outcome of a keyed start
   function arb_outcome_t key(logic [3:0] target);
     case (target)
       MB_TGT_POST: begin
@@ -71,7 +71,7 @@ class mb_tlm_arb;
     return 1'b1;
   endfunction
 
-  // A stop key ends the software runs through their done and disables the scheduler.
+  // Software runs end through their done, so a stop only disables the scheduler here.
   function void stop();
     sched_en = 1'b0;
   endfunction

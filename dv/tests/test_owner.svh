@@ -84,8 +84,7 @@ task automatic owner_untouched(input string what, input int m);
     if (k != m) check_eq($sformatf("%s: test accesses of memory %0d", what, k), mem_test_ops[k], 0);
 endtask
 
-// owner_watch_post(seen, other): OWNER polled until the POST ends; seen
-// marks the engines shown as owned by POST, other any other owner
+// owner_watch_post(seen, other): engines seen owned by POST, and any other owner
 task automatic owner_watch_post(output bit seen[mb_tlm_pkg::NSTG], output bit other);
   logic [31:0] data;
   bit done;
@@ -108,11 +107,6 @@ task automatic owner_watch_post(output bit seen[mb_tlm_pkg::NSTG], output bit ot
 endtask
 
 // POST OWNS MEM, LOGIC AND IMG
-// MEM runs a programmed two-element March on one memory, LOGIC the short
-// case and IMG a good image beside MEM. Requests from software meet the
-// POST: the image and self-check keys are refused, targets above the
-// scheduler are ignored and, in the large build, the scheduler is enabled
-// but no slice starts before the POST has ended.
 task automatic test_owner_post();
   img_case_t image;
   logic [31:0] img_rec;
@@ -222,7 +216,7 @@ task automatic test_owner_post();
   owner_check("after the POST");
   check_flt("after the POST");
 
-  // a second POST with LOGIC alone: the disabled stages start nothing
+  // second POST with LOGIC alone
   ops = mem_test_ops[m];
   convs = adc_convs.size();
   ahb_clear();
@@ -252,12 +246,6 @@ task automatic test_owner_post();
 endtask
 
 // SOFTWARE OWNERS BESIDE EACH OTHER
-// A destructive March run on one memory owns mb_mbist. A second March key
-// and a keyed POST are refused, the image reader runs beside it and refuses
-// a second image key, and targets above the scheduler are ignored. In the
-// large build the scheduler is enabled meanwhile and its slice for the
-// memory waits until the software run has ended. A wrong key then stops a
-// second March run.
 task automatic test_owner_software();
   img_case_t image;
   bit done;
@@ -289,7 +277,7 @@ task automatic test_owner_software();
   owner_key("POST beside MBIST", MB_TGT_POST);
   owner_refusals("refusals beside MBIST");
 
-  // the compare self-check needs only mb_lbist, so it runs beside the March
+  // self-check beside the March run
   owner_selfcheck("self-check beside MBIST");
   owner_check("self-check beside MBIST");
   clocks(mb_tlm_pkg::LB_SELFCHK_CYCLES + 8);
@@ -313,7 +301,7 @@ task automatic test_owner_software();
                    image.crc, image.trailer, 0, 32'd0);
   owner_check("after IMG");
 
-  // the scheduler enabled beside a software run: the slice waits
+  // scheduler enabled beside the software run
   rises = rts_busy_rises;
   if (BUILD == 0) begin
     owner_key("scheduler beside MBIST", MB_TGT_SCHED);
@@ -356,7 +344,7 @@ task automatic test_owner_software();
   mem_compare_macro(m, "after the software run");
   owner_check("after the software run");
 
-  // a wrong key stops the next March run with the aborted result
+  // wrong key in a second March run
   wr(REG_STATUS, 32'h0000_00FF);
   owner_key("March run to be stopped", MB_TGT_MBIST);
   owner_check("March run to be stopped");
@@ -376,10 +364,6 @@ task automatic test_owner_software();
 endtask
 
 // SLICE OWNERS
-// A logic slice owns mb_lbist and touches only its own domain. Every
-// software start but the image reader is refused while it runs, and the
-// image reader runs beside it. A memory slice then owns mb_mbist and
-// touches only its own memory.
 task automatic test_owner_slice();
   img_case_t image;
   logic [31:0] data;
@@ -409,7 +393,7 @@ task automatic test_owner_slice();
   rts_slices.delete();
   rts_window(1'b1);
 
-  // the window closes as the first slice ends, so that no second one starts
+  // The window closes as the first slice ends, to keep a second one from starting.
   fork
     begin
       wait (rts_busy === 1'b1);
@@ -495,9 +479,6 @@ task automatic test_owner_slice();
 endtask
 
 // SOFTWARE LOGIC RUNS REFUSED AT START, AND THE SELF-CHECK BY RUN KEY
-// Each configuration error ends the run at its start with its code, a
-// non-fatal event and no isolation request. A run key with mode bit 4 runs
-// the compare self-check as a software run, which ends with SW_DONE.
 localparam logic [5:0] OWN_RUN_MODE_3 = 6'b000011;
 localparam logic [5:0] OWN_KEY_SELFCHK = 6'b010000;
 
@@ -547,10 +528,6 @@ task automatic test_lbist_sw_start();
 endtask
 
 // IMAGE CONFIGURATION ERRORS IN THE IMG STAGE
-// The reset image length of zero, a length that is not a multiple of 4, an
-// unaligned base and an image past the top of the address space each fail
-// the IMG stage of a keyed POST at its start, with no bus transfer and only
-// the non-fatal configuration event.
 typedef struct {
   string       name;
   logic [31:0] base;

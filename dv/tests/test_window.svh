@@ -1,9 +1,5 @@
 // WINDOW EDGES AGAINST THE SLICE REQUEST
-// The window is held open for a set number of cycles and then closed. A
-// window seen open in cycle w raises the request in w + 4, and the grant
-// follows in w + 5. When the window is low from w + 3 on, the request must
-// stay low, so no slice starts. Low from w + 5 on, the slice is granted and
-// preempted, and it is a turn of the rotation.
+// A window seen open in cycle w gives the request in w + 4 and the grant in w + 5.
 localparam int WIN_SEEN_CLOSED_AT_REQUEST = 4;  // open cycles when the request rises in a closed window
 localparam int WIN_CLOSE_MAX = 9;
 
@@ -75,7 +71,7 @@ task automatic test_rts_close_cycle();
       end else if (open > WIN_SEEN_CLOSED_AT_REQUEST) begin
         check(rose, {what, ": no slice although the request came in an open window"});
       end else begin
-        // The specification does not say whether the request may rise here.
+        // request rising in the cycle the window is seen closed: reported, not judged
         figure($sformatf("rts_close_at_request_granted_round%0d", round), rose);
         granted_at_request += rose;
       end
@@ -101,8 +97,7 @@ task automatic test_rts_close_cycle();
   rts_check_slices("full window");
   rts_check_state("full window");
 
-  // The same edges on a domain: a slice cut this early never reaches the
-  // isolation request or moves the lane.
+  // the same edges on a domain item
   wr(SCHED_ITEM_EN, 32'h0000_0002);
   rd(SCHED_DOM_STATE0 + 16'h4, dom_state);
   for (int open = 1; open <= WIN_CLOSE_MAX; open++) begin
@@ -144,13 +139,9 @@ task automatic test_rts_close_cycle();
 endtask
 
 // RELEASE OF A SLICE WITHDRAWN AROUND ITS ACKNOWLEDGE
-// The responder acknowledges 12 cycles after every request, withdrawn or
-// not, and keeps the acknowledge high for a set time after the request has
-// fallen. The window closes at offsets around the acknowledge, so that some
-// exits withdraw a request whose acknowledge is already high at the port
-// but not yet seen. The slice must let go of its domain within 64 cycles of
-// the window closing whatever the acknowledge does, and a domain that was
-// never clamped gets no reset.
+// The acknowledge comes 12 cycles after every request and then stays high
+// for the hold time. Windows that close just before it withdraw a request
+// whose acknowledge is already high but not yet seen.
 localparam int WIN_ACK_LATE = 12;
 localparam int WIN_ACK_HOLDS[5] = '{4, 24, 48, 96, 200};
 localparam int WIN_CLOSE_FIRST = 6;  // window close offsets from the request rise
@@ -213,8 +204,7 @@ task automatic test_rts_held_ack();
                        released, mb_tlm_pkg::RTS_RELEASE_LIMIT));
       end
 
-      // a withdrawn request owes no reset, and the request stays low while
-      // the acknowledge is high
+      // no reset for a withdrawn request
       check(iso_req[dom] === 1'b0, {what, ": request still high after the release"});
       if (lbt_clamp_rise[dom] < 0)
         check(lbt_rst_pulses[dom] == 0, {what, ": domain reset on a domain that was never clamped"});
@@ -253,10 +243,6 @@ task automatic test_rts_held_ack();
 endtask
 
 // SLICE SPACING AND ELIGIBILITY IN ONE LONG WINDOW
-// Slices follow each other with rts_busy_o low for exactly seven cycles:
-// the request six cycles after rts_done_i, the grant one later and busy one
-// after that. A domain with no service segment is not eligible, so it gets
-// no slice and no isolation request while memory slices rotate.
 localparam int WIN_BUSY_GAP = mb_tlm_pkg::RTS_NEXT_CYCLES + 1;
 
 task automatic test_rts_spacing();
@@ -271,8 +257,8 @@ task automatic test_rts_spacing();
   rts_write_config();
   wr(SCHED_LB_SEG_MASK, 32'h0000_0303);  // no service segment
 
-  // The slice checks take the service mask as fixed, so the model simply
-  // drops the domain that the empty mask makes ineligible.
+  // The slice checks take the service mask as fixed, so the model drops
+  // the domain that the empty mask makes ineligible instead.
   rts_model.item_en[1] = 1'b0;
   for (int m = 0; m < MB_NMEM; m++) if (rts_model.item_en[16+m]) mem_fill_random(m);
   lbt_mon_clear();
@@ -314,9 +300,6 @@ task automatic test_rts_spacing();
 endtask
 
 // SETTINGS TAKEN WHEN A SLICE IS PREPARED
-// MEM_WORDS and ITEM_EN are written while a slice of memory 2 runs. That
-// slice keeps its 64 words, the next ones take 8, and memory 2, now
-// disabled, keeps its state and resumes from it once it is enabled again.
 task automatic win_slices_until(input int unsigned count, input string what);
   int unsigned rises;
   longint unsigned from;
@@ -378,9 +361,6 @@ task automatic test_rts_prepared();
 endtask
 
 // CLOCK FAILURE DURING SLICES
-// A monitored clock that stops is a fatal fault, but only a supply event
-// and the stop key disable the scheduler. The slice that is running when
-// the loss is flagged finishes whole, and slices go on in the same window.
 task automatic test_rts_clock_fault();
   int m;
   int unsigned rises;
@@ -436,10 +416,6 @@ task automatic test_rts_clock_fault();
 endtask
 
 // ROTATION OVER PASSING DOMAIN SLICES AND MEMORY SLICES
-// Domains 0 and 3 and memories 1 and 15 share one long window. Each slice
-// runs whole, the items take turns in the order 0, 3, 17, 31, and both
-// service segments of a domain passing mark it covered, while the memories
-// are far from their 4,096 words.
 task automatic test_rts_mixed_rotation();
   int unsigned rises;
   longint unsigned from;
