@@ -528,33 +528,23 @@ task automatic test_lbist_sw_start();
 endtask
 
 // IMAGE CONFIGURATION ERRORS IN THE IMG STAGE
-typedef struct {
-  string       name;
-  logic [31:0] base;
-  logic [31:0] len;
-} owner_img_range_t;
-
-localparam owner_img_range_t OWN_IMG_RANGES[4] = '{
-    '{"reset_length", 32'h0000_0000, 32'h0000_0000},
-    '{"odd_length", 32'h0000_0100, 32'h0000_0106},
-    '{"unaligned_base", 32'h0000_0102, 32'h0000_0100},
-    '{"past_the_top", 32'hFFFF_FF00, 32'h0000_0104}
-};
-
 task automatic test_img_post_config();
+  string names[4] = '{"reset_length", "odd_length", "unaligned_base", "past_the_top"};
+  logic [31:0] bases[4] = '{32'h0000_0000, 32'h0000_0100, 32'h0000_0102, 32'hFFFF_FF00};
+  logic [31:0] lengths[4] = '{32'h0000_0000, 32'h0000_0106, 32'h0000_0100, 32'h0000_0104};
   bit done;
   power_on_reset();
   engines_setup();
   arb = new(BUILD);
-  foreach (OWN_IMG_RANGES[i]) begin
+  foreach (names[i]) begin
     string what;
     logic [31:0] rec;
-    what = {"IMG stage, ", OWN_IMG_RANGES[i].name};
-    check(mb_tlm_pkg::img_cfg_bad(OWN_IMG_RANGES[i].base, OWN_IMG_RANGES[i].len), {
+    what = {"IMG stage, ", names[i]};
+    check(mb_tlm_pkg::img_cfg_bad(bases[i], lengths[i]), {
           what, ": model does not call it a configuration error"});
     rec = mb_tlm_pkg::record(MB_ST_FAIL, MB_UNIT_CRC, MB_CODE_IMG_CFG, 8'd0);
-    wr(IMG_BASE_REG, OWN_IMG_RANGES[i].base);
-    wr(IMG_LEN_REG, OWN_IMG_RANGES[i].len);
+    wr(IMG_BASE_REG, bases[i]);
+    wr(IMG_LEN_REG, lengths[i]);
     ahb_clear();
     tlm.stg_en = 5'b10000;
     seq_configure();
