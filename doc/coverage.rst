@@ -23,8 +23,9 @@ The unit testbenches (``tb_lbist`` and ``tb_mbist``) get one model per
 build. ``tb_top`` gets one model per build and group of tests, because
 Verilator needs over 20 GB for the whole test library in one model, most
 of it in its scheduling stage. The groups are ``core`` (the control-path,
-supply, image and coverage tests), ``mem_clk`` and ``lbist_post``, named
-by their dispatch files in ``COV_GROUPS``. Each group peaks at about
+supply, image and coverage tests), ``mem_clk``, ``lbist_post`` and
+``sched`` (the engine-owner and scheduler-rule tests), named by their
+dispatch files in ``COV_GROUPS``. Each group peaks at about
 7.5 GB. A model is shared by all runs of its group and build. The test is
 chosen by ``+TEST`` and the scan chains by ``+CHAIN_LEN`` and
 ``+PLAIN_CHAINS``, so no run needs a model of its own.

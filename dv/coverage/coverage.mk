@@ -15,8 +15,8 @@ PYTHON ?= python3
 # testbench is split into groups of tests, each with the dispatch files
 # it takes its tests from, because one model of the whole library needs
 # over 20 GB in Verilator's scheduling stage.
-COV_GROUPS ?= core:tb_tests.svh,tb_tests_eng.svh,tb_tests_safety.svh,test_service.svh mem_clk:tb_tests_mem.svh,tb_tests_clk.svh,tb_tests_sched.svh \
-  lbist_post:tb_tests_lbist.svh,tb_tests_post.svh
+COV_GROUPS ?= core:tb_tests.svh,tb_tests_eng.svh,tb_tests_safety.svh,test_service.svh mem_clk:tb_tests_mem.svh,tb_tests_clk.svh \
+  lbist_post:tb_tests_lbist.svh,tb_tests_post.svh sched:tb_tests_sched.svh
 COV_GROUP_NAMES := $(foreach g,$(COV_GROUPS),$(firstword $(subst :, ,$(g))))
 COV_MODELS := $(foreach b,$(COV_BUILDS),$(foreach g,$(COV_GROUP_NAMES),tb_top-$(g).b$(b)) \
   tb_lbist.b$(b) tb_mbist.b$(b))

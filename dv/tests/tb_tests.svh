@@ -12,6 +12,7 @@
 `define MB_TB_GROUP_core
 `define MB_TB_GROUP_mem_clk
 `define MB_TB_GROUP_lbist_post
+`define MB_TB_GROUP_sched
 `endif
 
 `include "test_apb.svh"
@@ -75,6 +76,8 @@ task automatic run_test(input string name);
 `ifdef MB_TB_GROUP_mem_clk
   if (!found) run_test_clk(name, found);
   if (!found) run_test_mem(name, found);
+`endif
+`ifdef MB_TB_GROUP_sched
   if (!found) run_test_sched(name, found);
 `endif
 `ifdef MB_TB_GROUP_lbist_post
