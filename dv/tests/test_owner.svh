@@ -372,6 +372,7 @@ task automatic test_owner_slice();
   int m;
   longint unsigned start;
   check(BUILD == 0, "owner_slice needs the scheduler of the large build");
+  if (BUILD != 0) return;
   dom = 1;
   m = 14;
   rts_begin();

@@ -32,16 +32,23 @@ task automatic test_rts_close_cycle();
   int granted_at_request;
   int released;
   int unsigned rises_before;
+  int low_mem;
+  int high_mem;
+  int dom;
   logic [31:0] dom_state;
   logic [31:0] slices;
   logic [31:0] data;
   check(BUILD == 0, "rts_close_cycle needs the scheduler of the large build");
+  if (BUILD != 0) return;
+  low_mem = 3;
+  high_mem = 12;
+  dom = 1;
   rts_begin();
-  rts_model.item_en = 32'h1008_0000;  // memories 3 and 12
+  rts_model.item_en = (32'(1) << (16 + low_mem)) | (32'(1) << (16 + high_mem));
   rts_model.mem_words = 16;
   rts_write_config();
-  mem_fill_random(3);
-  mem_fill_random(12);
+  mem_fill_random(low_mem);
+  mem_fill_random(high_mem);
   rts_enable();
   granted_at_request = 0;
 
@@ -54,7 +61,7 @@ task automatic test_rts_close_cycle();
       bit counted;
       what = $sformatf("round %0d, window open %0d cycles", round, open);
       rises = rts_busy_rises;
-      ops = mem_test_ops[3] + mem_test_ops[12];
+      ops = mem_test_ops[low_mem] + mem_test_ops[high_mem];
       rd(SCHED_SLICES, slices);
       win_open_for(open);
       win_release(what, 200, released);
@@ -67,7 +74,7 @@ task automatic test_rts_close_cycle();
 
       if (open < WIN_SEEN_CLOSED_AT_REQUEST) begin
         check(!rose, {what, ": a slice started in a window closed before its request"});
-        check_eq({what, ": test accesses"}, mem_test_ops[3] + mem_test_ops[12], ops);
+        check_eq({what, ": test accesses"}, mem_test_ops[low_mem] + mem_test_ops[high_mem], ops);
       end else if (open > WIN_SEEN_CLOSED_AT_REQUEST) begin
         check(rose, {what, ": no slice although the request came in an open window"});
       end else begin
@@ -98,13 +105,13 @@ task automatic test_rts_close_cycle();
   rts_check_state("full window");
 
   // the same edges on a domain item
-  wr(SCHED_ITEM_EN, 32'h0000_0002);
-  rd(SCHED_DOM_STATE0 + 16'h4, dom_state);
+  wr(SCHED_ITEM_EN, 32'(1) << dom);
+  rd(SCHED_DOM_STATE0 + 16'(4 * dom), dom_state);
   for (int open = 1; open <= WIN_CLOSE_MAX; open++) begin
     string what;
     logic [31:0] preempts;
     bit rose;
-    what = $sformatf("domain 1, window open %0d cycles", open);
+    what = $sformatf("domain %0d, window open %0d cycles", dom, open);
     rd(SCHED_SLICES, slices);
     rd(SCHED_PREEMPTS, preempts);
     lbt_mon_clear();
@@ -116,10 +123,10 @@ task automatic test_rts_close_cycle();
     rose = rts_busy_rises != rises_before;
     rd_check(SCHED_SLICES, slices + rose, '1, {what, ": SLICES"});
     rd_check(SCHED_PREEMPTS, preempts + rose, '1, {what, ": PREEMPTS"});
-    rd_check(SCHED_DOM_STATE0 + 16'h4, dom_state, '1, {what, ": DOM_STATE1"});
-    check(lbt_clamp_rise[1] < 0 && lbt_rst_pulses[1] == 0, {what, ": domain clamped or reset"});
+    rd_check(SCHED_DOM_STATE0 + 16'(4 * dom), dom_state, '1, {what, ": DOM_STATE"});
+    check(lbt_clamp_rise[dom] < 0 && lbt_rst_pulses[dom] == 0, {what, ": domain clamped or reset"});
     if (open < WIN_SEEN_CLOSED_AT_REQUEST) begin
-      check(!rose && lbt_iso_rise[1] < 0, {what, ": slice or request in a window closed before its request"});
+      check(!rose && lbt_iso_rise[dom] < 0, {what, ": slice or request in a window closed before its request"});
     end else if (open > WIN_SEEN_CLOSED_AT_REQUEST) begin
       check(rose, {what, ": no slice although the request came in an open window"});
     end else begin
@@ -127,12 +134,12 @@ task automatic test_rts_close_cycle();
       granted_at_request += rose;
     end
     if (rose) begin
-      rd_check(SCHED_LAST, {1'b1, 2'd0, 5'd1, 1'b0, MB_ST_ABORTED, MB_UNIT_LBIST, 16'd0}, '1,
+      rd_check(SCHED_LAST, {1'b1, 2'd0, 5'(dom), 1'b0, MB_ST_ABORTED, MB_UNIT_LBIST, 16'd0}, '1,
                {what, ": LAST"});
       check(released >= 0 && released <= mb_tlm_pkg::RTS_RELEASE_LIMIT, $sformatf(
             "%s: released %0d cycles after the window closed", what, released));
     end
-    win_wait_ack_low(what, 1);
+    win_wait_ack_low(what, dom);
   end
   figure("rts_close_at_request_granted", granted_at_request);
   check_flt("window edges");
@@ -167,6 +174,7 @@ task automatic test_rts_held_ack();
   int unsigned trials;
   int unsigned late_releases;
   check(BUILD == 0, "rts_held_ack needs the scheduler of the large build");
+  if (BUILD != 0) return;
   dom = 2;
   rts_begin();
   rts_logic_setup(dom);
@@ -246,11 +254,14 @@ endtask
 localparam int WIN_BUSY_GAP = mb_tlm_pkg::RTS_NEXT_CYCLES + 1;
 
 task automatic test_rts_spacing();
+  int dom;
   int gaps;
   int wrong;
   longint unsigned opened;
   rts_slice_t done_slices[$];
   check(BUILD == 0, "rts_spacing needs the scheduler of the large build");
+  if (BUILD != 0) return;
+  dom = 1;
   rts_begin();
   rts_model.item_en = 32'h0821_0002;  // domain 1, memories 0, 5 and 11
   rts_model.mem_words = 12;
@@ -259,7 +270,7 @@ task automatic test_rts_spacing();
 
   // The slice checks take the service mask as fixed, so the model drops
   // the domain that the empty mask makes ineligible instead.
-  rts_model.item_en[1] = 1'b0;
+  rts_model.item_en[dom] = 1'b0;
   for (int m = 0; m < MB_NMEM; m++) if (rts_model.item_en[16+m]) mem_fill_random(m);
   lbt_mon_clear();
   rts_enable();
@@ -272,7 +283,7 @@ task automatic test_rts_spacing();
   wait (rts_busy === 1'b0);
   rts_window(1'b0);
   rts_wait_idle("long window");
-  check(iso_req[1] === 1'b0 && lbt_iso_rise[1] < 0, "domain 1 isolated with no service segment");
+  check(iso_req[dom] === 1'b0 && lbt_iso_rise[dom] < 0, "domain isolated with no service segment");
 
   done_slices = rts_slices;
   check(done_slices.size() >= 12, $sformatf("%0d slices in the window", done_slices.size()));
@@ -315,6 +326,7 @@ endtask
 task automatic test_rts_prepared();
   logic [31:0] data;
   check(BUILD == 0, "rts_prepared needs the scheduler of the large build");
+  if (BUILD != 0) return;
   rts_begin();
   rts_model.item_en = 32'h0084_0000;  // memories 2 and 7
   rts_model.mem_words = 64;
@@ -366,6 +378,7 @@ task automatic test_rts_clock_fault();
   int unsigned rises;
   longint unsigned from;
   check(BUILD == 0, "rts_clock_fault needs the scheduler of the large build");
+  if (BUILD != 0) return;
   m = 10;
   rts_begin();
   clk_model.power_on_reset();
@@ -420,6 +433,7 @@ task automatic test_rts_mixed_rotation();
   int unsigned rises;
   longint unsigned from;
   check(BUILD == 0, "rts_mixed_rotation needs the scheduler of the large build");
+  if (BUILD != 0) return;
   rts_begin();
   lbt.power_on_reset();
   lbt_load(lbt_case_name("short"));
