@@ -184,8 +184,9 @@ scheduler tests is because the small build has no scheduler.
        keyed POST and (while the image runs) a second image key are
        refused, and the self-check and the image reader run beside it. In
        the large build the scheduler is enabled meanwhile, its request
-       waits with ``SLICES`` at zero, and the slice starts once the
-       software run has ended. A wrong key then stops a second March run
+       waits with ``SLICES`` at zero, falls with the window and rises
+       again with it, and the slice starts once the software run has
+       ended. A wrong key then stops a second March run
        with the aborted result. Both builds.
      - Run arbiter; Run-time scheduler, Interactions
    * - ``owner_slice``

@@ -310,6 +310,15 @@ task automatic test_owner_software();
     rd_check(SCHED_SLICES, 32'h0, '1, "SLICES while software owns the March engine");
     rd_check(SCHED_STATUS, 32'h7, 32'h0000_000F, "scheduler STATUS with a request waiting");
     check_eq("slices while software owns the March engine", rts_busy_rises - rises, 0);
+
+    // a waiting request is withdrawn with the window and comes back with it
+    rts_window(1'b0);
+    clocks(4);
+    rd_check(SCHED_STATUS, 32'h1, 32'h0000_000F, "scheduler STATUS with the window closed");
+    rts_window(1'b1);
+    clocks(8);
+    rd_check(SCHED_STATUS, 32'h7, 32'h0000_000F, "scheduler STATUS with the window open again");
+    rd_check(SCHED_SLICES, 32'h0, '1, "SLICES after a withdrawn request");
   end
 
   lbt_wait_status(ST_SW_DONE, mem_model.run_ops() + 20_000, done);
