@@ -40,17 +40,7 @@ module mb_lbist_cfg #(
   wire [1:0] lb_cfg_preload = run_cfg_i[13:12];
 
   // DOMAIN AND SEGMENT HELPERS
-  function automatic [1:0] first_seg;
-    input [3:0] mask;
-    begin
-      casez (mask)
-        4'b???1: first_seg = 2'd0;
-        4'b??10: first_seg = 2'd1;
-        4'b?100: first_seg = 2'd2;
-        default: first_seg = 2'd3;
-      endcase
-    end
-  endfunction
+  `include "mb_lbist_fn.vh"
 
   function automatic [2:0] count_ones;
     input [3:0] bits;
