@@ -111,6 +111,11 @@ module mb_lbist_ctrl #(
   // RUN MODES
   localparam [1:0] RUN_RESTART = 2'd0;
 
+  // EVENT SLOTS
+  localparam [1:0] EVT_LOGIC = 2'd0;
+  localparam [1:0] EVT_CFG = 2'd1;
+  localparam [1:0] EVT_SELFCHK = 2'd2;
+
   // PM OPERATIONS
   localparam [2:0] OP_SEED = 3'd1;
   localparam [2:0] OP_MASK = 3'd2;
@@ -187,17 +192,7 @@ module mb_lbist_ctrl #(
   wire [       1:0] lb_rec_xsel = rec_rdata_i[23:22];
 
   // DOMAIN AND SEGMENT HELPERS
-  function automatic [1:0] first_seg;
-    input [3:0] mask;
-    begin
-      casez (mask)
-        4'b???1: first_seg = 2'd0;
-        4'b??10: first_seg = 2'd1;
-        4'b?100: first_seg = 2'd2;
-        default: first_seg = 2'd3;
-      endcase
-    end
-  endfunction
+  `include "mb_lbist_fn.vh"
 
   reg [3:0] lb_next_pair;
   reg [3:0] lb_valid_dom;
@@ -246,6 +241,43 @@ module mb_lbist_ctrl #(
   wire [5:0] lb_seg_desc_start = seg_desc_i[16*lb_seg_q+:6];
   wire       lb_seg_desc_bad = (lb_seg_desc_count == 7'd0) ||
       (({1'b0, lb_seg_desc_start} + lb_seg_desc_count) > 7'd64);
+
+  // FAILURE RECORDS
+  // Each event slot has a code and item of its own. A record shared by the
+  // slots hides the event bits that stay constant, and synthesis keeps them.
+  reg [2:0] lb_fail_set;
+  reg [23:0] lb_fail_code;
+  reg [23:0] lb_fail_item;
+  wire lb_fail = |lb_fail_set;
+  wire lb_pm_fail = pm_ack_i && pm_fail_i;
+  wire [7:0] lb_misr_item = lb_diag_q ? {lb_int_run_q[3:0], 2'b00, pm_fail_dom_i} :
+      {6'd0, pm_fail_dom_i};
+
+  // Segment and record faults leave the result item as it is.
+  wire lb_fail_has_item = (lb_state_q != S_SEG) && (lb_state_q != S_REC);
+
+  always @(*) begin
+    lb_fail_set  = 3'b000;
+    lb_fail_code = {MB_CODE_SELFCHK, MB_CODE_LB_CFG, MB_CODE_LB_MISR};
+    lb_fail_item = {6'd0, pm_fail_dom_i, 8'd0, lb_misr_item};
+    case (lb_state_q)
+      S_CHECK: begin
+        lb_fail_set[EVT_CFG] = (chk_code_i != MB_CODE_NONE);
+        lb_fail_code[15:8]   = chk_code_i;
+        lb_fail_item[15:8]   = chk_item_i;
+      end
+      S_SELF_WAIT: lb_fail_set[EVT_SELFCHK] = lb_pm_fail;
+      S_ISO: begin
+        lb_fail_set[EVT_LOGIC] = lb_iso_fail;
+        lb_fail_code[7:0] = MB_CODE_LB_ISO_TO;
+        lb_fail_item[7:0] = {6'd0, lb_iso_err_dom};
+      end
+      S_SEG: lb_fail_set[EVT_CFG] = lb_seg_desc_bad;
+      S_REC: lb_fail_set[EVT_CFG] = (lb_rec_patterns == 16'd0);
+      S_CMP_WAIT: lb_fail_set[EVT_LOGIC] = lb_pm_fail;
+      default: ;
+    endcase
+  end
 
   always @(posedge clk or negedge rst_clk_n) begin
     if (!rst_clk_n) begin
@@ -344,13 +376,7 @@ module mb_lbist_ctrl #(
           lb_off_q <= chk_off_i;
           lb_int_limit_q <= (lb_owner_q == MB_OWN_SW) ? intervals_i : 8'd0;
           lb_tmo_q <= timeout_i;
-          if (chk_code_i != MB_CODE_NONE) begin
-            lb_res_status_q <= MB_ST_FAIL;
-            lb_res_code_q <= chk_code_i;
-            lb_res_item_q <= chk_item_i;
-            lb_evt_q[1] <= 1'b1;
-            lb_evt_code_q[15:8] <= chk_code_i;
-            lb_evt_item_q[15:8] <= chk_item_i;
+          if (lb_fail) begin
             lb_state_q <= S_DONE;
           end else if (lb_self_q) begin
             lb_state_q <= S_SELF;
@@ -367,27 +393,13 @@ module mb_lbist_ctrl #(
 
         S_SELF_WAIT: begin
           if (pm_ack_i) begin
-            if (pm_fail_i) begin
-              lb_res_status_q <= MB_ST_FAIL;
-              lb_res_code_q <= MB_CODE_SELFCHK;
-              lb_res_item_q <= {6'd0, pm_fail_dom_i};
-              lb_evt_q[2] <= 1'b1;
-              lb_evt_code_q[23:16] <= MB_CODE_SELFCHK;
-              lb_evt_item_q[23:16] <= {6'd0, pm_fail_dom_i};
-            end
             lb_state_q <= S_DONE;
           end
         end
 
         S_ISO: begin
           lb_lmax_m1_q <= lmax_m1_i;
-          if (lb_iso_fail) begin
-            lb_res_status_q <= MB_ST_FAIL;
-            lb_res_code_q <= MB_CODE_LB_ISO_TO;
-            lb_res_item_q <= {6'd0, lb_iso_err_dom};
-            lb_evt_q[0] <= 1'b1;
-            lb_evt_code_q[7:0] <= MB_CODE_LB_ISO_TO;
-            lb_evt_item_q[7:0] <= {6'd0, lb_iso_err_dom};
+          if (lb_fail) begin
             lb_state_q <= S_EXIT;
           end else if ((iso_ready_i & lb_dom_run_q) == lb_dom_run_q) begin
             lb_state_q <= S_SEG;
@@ -404,12 +416,7 @@ module mb_lbist_ctrl #(
               lb_lane_off_q[6*k+:6] <= lb_off_q;
             end
           end
-          if (lb_seg_desc_bad) begin
-            lb_res_status_q <= MB_ST_FAIL;
-            lb_res_code_q <= MB_CODE_LB_CFG;
-            lb_evt_q[1] <= 1'b1;
-            lb_evt_code_q[15:8] <= MB_CODE_LB_CFG;
-            lb_evt_item_q[15:8] <= 8'd0;
+          if (lb_fail) begin
             lb_state_q <= S_EXIT;
           end else begin
             // A resume from the shadow takes the reseed's time, so the scan
@@ -444,12 +451,7 @@ module mb_lbist_ctrl #(
           lb_loc_q <= lb_rec_loc;
           lb_lp_q <= lb_rec_lp;
           lb_xsel_q <= lb_rec_xsel;
-          if (lb_rec_patterns == 16'd0) begin
-            lb_res_status_q <= MB_ST_FAIL;
-            lb_res_code_q <= MB_CODE_LB_CFG;
-            lb_evt_q[1] <= 1'b1;
-            lb_evt_code_q[15:8] <= MB_CODE_LB_CFG;
-            lb_evt_item_q[15:8] <= 8'd0;
+          if (lb_fail) begin
             lb_state_q <= S_EXIT;
           end else begin
             pm_req_q <= 1'b1;
@@ -514,15 +516,7 @@ module mb_lbist_ctrl #(
         S_CMP_WAIT: begin
           if (pm_ack_i) begin
             lb_flip_q <= 1'b0;
-            if (pm_fail_i) begin
-              lb_res_status_q <= MB_ST_FAIL;
-              lb_res_code_q <= MB_CODE_LB_MISR;
-              lb_res_item_q <= lb_diag_q ? {lb_int_run_q[3:0], 2'b00, pm_fail_dom_i} :
-                  {6'd0, pm_fail_dom_i};
-              lb_evt_q[0] <= 1'b1;
-              lb_evt_code_q[7:0] <= MB_CODE_LB_MISR;
-              lb_evt_item_q[7:0] <= lb_diag_q ? {lb_int_run_q[3:0], 2'b00, pm_fail_dom_i} :
-                  {6'd0, pm_fail_dom_i};
+            if (lb_fail) begin
               lb_state_q <= S_EXIT;
             end else begin
               lb_state_q <= S_COMMIT;
@@ -588,6 +582,20 @@ module mb_lbist_ctrl #(
 
         default: lb_state_q <= S_IDLE;
       endcase
+
+      // Failed check result and event
+      for (k = 0; k < 3; k = k + 1) begin
+        if (lb_fail_set[k]) begin
+          lb_res_status_q <= MB_ST_FAIL;
+          lb_res_code_q   <= lb_fail_code[8*k+:8];
+          if (lb_fail_has_item) begin
+            lb_res_item_q <= lb_fail_item[8*k+:8];
+          end
+          lb_evt_q[k] <= 1'b1;
+          lb_evt_code_q[8*k+:8] <= lb_fail_code[8*k+:8];
+          lb_evt_item_q[8*k+:8] <= lb_fail_item[8*k+:8];
+        end
+      end
 
       // Abort and run timeout leave from any cycle of a run through the exit path.
       // A run that ends in this same cycle keeps its own result.
