@@ -299,72 +299,46 @@ module mb_mbist_dispatch #(
   endgenerate
 
   // GROUP FAIL MUX
-  reg     [       NGRP-1:0] ge_valid_q;
-  reg     [ NGRP*MEM_W-1:0] ge_mem_q;
-  reg     [NGRP*MEM_AW-1:0] ge_addr_q;
-  reg     [NGRP*ELEM_W-1:0] ge_elem_q;
-  reg     [  NGRP*OP_W-1:0] ge_op_q;
-  reg     [NGRP*MEM_DW-1:0] ge_bits_q;
-  reg     [       NGRP-1:0] ge_valid_d;
-  reg     [ NGRP*MEM_W-1:0] ge_mem_d;
-  reg     [NGRP*MEM_AW-1:0] ge_addr_d;
-  reg     [NGRP*ELEM_W-1:0] ge_elem_d;
-  reg     [  NGRP*OP_W-1:0] ge_op_d;
-  reg     [NGRP*MEM_DW-1:0] ge_bits_d;
-  integer                   k;
+  // A group event is {bits, op, elem, addr, mem, valid}.
+  localparam integer GE_W = MEM_DW + OP_W + ELEM_W + MEM_AW + MEM_W + 1;
+
+  reg     [NGRP*GE_W-1:0] ge_d;
+  reg     [NGRP*GE_W-1:0] ge_q;
+  integer                 k;
 
   // A lane holds one memory at a time, so at most one collar of a group reports per cycle.
   always @(*) begin
-    ge_valid_d = {NGRP{1'b0}};
-    ge_mem_d   = {(NGRP * MEM_W) {1'b0}};
-    ge_addr_d  = {(NGRP * MEM_AW) {1'b0}};
-    ge_elem_d  = {(NGRP * ELEM_W) {1'b0}};
-    ge_op_d    = {(NGRP * OP_W) {1'b0}};
-    ge_bits_d  = {(NGRP * MEM_DW) {1'b0}};
+    ge_d = {(NGRP * GE_W) {1'b0}};
     for (k = 0; k < NMEM; k = k + 1) begin
       if (fail_valid[k]) begin
-        ge_valid_d[k/MPG] = 1'b1;
-        ge_mem_d[(k/MPG)*MEM_W+:MEM_W] = ge_mem_d[(k/MPG)*MEM_W+:MEM_W] | k[MEM_W-1:0];
-        ge_addr_d[(k/MPG)*MEM_AW+:MEM_AW] = ge_addr_d[(k/MPG)*MEM_AW+:MEM_AW] |
-            fail_addr[k*MEM_AW+:MEM_AW];
-        ge_elem_d[(k/MPG)*ELEM_W+:ELEM_W] = ge_elem_d[(k/MPG)*ELEM_W+:ELEM_W] |
-            fail_elem[k*ELEM_W+:ELEM_W];
-        ge_op_d[(k/MPG)*OP_W+:OP_W] = ge_op_d[(k/MPG)*OP_W+:OP_W] | fail_op[k*OP_W+:OP_W];
-        ge_bits_d[(k/MPG)*MEM_DW+:MEM_DW] = ge_bits_d[(k/MPG)*MEM_DW+:MEM_DW] |
-            fail_bits[k*MEM_DW+:MEM_DW];
+        ge_d[(k/MPG)*GE_W+:GE_W] = ge_d[(k/MPG)*GE_W+:GE_W] | {fail_bits[k*MEM_DW+:MEM_DW],
+            fail_op[k*OP_W+:OP_W], fail_elem[k*ELEM_W+:ELEM_W], fail_addr[k*MEM_AW+:MEM_AW],
+            k[MEM_W-1:0], 1'b1};
       end
     end
   end
 
   always @(posedge clk or negedge rst_clk_n) begin
     if (!rst_clk_n) begin
-      ge_valid_q <= {NGRP{1'b0}};
-      ge_mem_q   <= {(NGRP * MEM_W) {1'b0}};
-      ge_addr_q  <= {(NGRP * MEM_AW) {1'b0}};
-      ge_elem_q  <= {(NGRP * ELEM_W) {1'b0}};
-      ge_op_q    <= {(NGRP * OP_W) {1'b0}};
-      ge_bits_q  <= {(NGRP * MEM_DW) {1'b0}};
+      ge_q <= {(NGRP * GE_W) {1'b0}};
     end else begin
-      ge_valid_q <= ge_valid_d;
-      ge_mem_q   <= ge_mem_d;
-      ge_addr_q  <= ge_addr_d;
-      ge_elem_q  <= ge_elem_d;
-      ge_op_q    <= ge_op_d;
-      ge_bits_q  <= ge_bits_d;
+      ge_q <= ge_d;
     end
   end
 
-  assign fin_o       = lane_fin;
-  assign dirty_o     = col_dirty;
-  assign fail_o      = fail_valid;
-  assign skip_evt_o  = arb_skip_evt;
-  assign skip_mem_o  = arb_skip_mem;
-  assign evt_valid_o = ge_valid_q;
-  assign evt_mem_o   = ge_mem_q;
-  assign evt_addr_o  = ge_addr_q;
-  assign evt_elem_o  = ge_elem_q;
-  assign evt_op_o    = ge_op_q;
-  assign evt_bits_o  = ge_bits_q;
+  generate
+    for (g = 0; g < NGRP; g = g + 1) begin : g_evt
+      assign {evt_bits_o[g*MEM_DW+:MEM_DW], evt_op_o[g*OP_W+:OP_W], evt_elem_o[g*ELEM_W+:ELEM_W],
+              evt_addr_o[g*MEM_AW+:MEM_AW], evt_mem_o[g*MEM_W+:MEM_W], evt_valid_o[g]} =
+          ge_q[g*GE_W+:GE_W];
+    end
+  endgenerate
+
+  assign fin_o      = lane_fin;
+  assign dirty_o    = col_dirty;
+  assign fail_o     = fail_valid;
+  assign skip_evt_o = arb_skip_evt;
+  assign skip_mem_o = arb_skip_mem;
 
   // NEXT TRANSPARENT WORD
   // The lane of the group that holds the transparent memory gives the resume address.
