@@ -54,6 +54,20 @@ module mb_lbist #(
 
   localparam integer RECORDS = 64;
   localparam integer REC_AW = 6;
+  localparam integer REC_W = 26;
+
+  // The generated table keeps 32-bit entries, and only the record fields are stored.
+  function [RECORDS*REC_W-1:0] record_fields;
+    input [RECORDS*32-1:0] table_words;
+    integer r;
+    begin
+      for (r = 0; r < RECORDS; r = r + 1) begin
+        record_fields[r*REC_W+:REC_W] = table_words[r*32+:REC_W];
+      end
+    end
+  endfunction
+
+  localparam [RECORDS*REC_W-1:0] REC_INIT = record_fields(MB_LB_RECORD_INIT);
 
   // REGISTERS
   wire [      11:0] lb_seg_mask_q;
@@ -136,21 +150,21 @@ module mb_lbist #(
   assign svc_mask_o = lb_seg_mask_q[7:4];
 
   // CONTROL MEMORY
-  wire [31:0] lb_rec_rdata;
-  wire        lb_rec_issue;
-  wire [ 5:0] lb_rec_addr;
+  wire [REC_W-1:0] lb_rec_rdata;
+  wire             lb_rec_issue;
+  wire [      5:0] lb_rec_addr;
 
   mb_ram_rf #(
-      .WIDTH (32),
+      .WIDTH (REC_W),
       .DEPTH (RECORDS),
       .ADDR_W(REC_AW),
-      .INIT  (MB_LB_RECORD_INIT)
+      .INIT  (REC_INIT)
   ) u_records (
       .clk    (clk),
       .rst_n  (rst_clk_n),
       .we_i   (lb_rec_we),
       .waddr_i(lb_rec_waddr),
-      .wdata_i(rb_wdata_i),
+      .wdata_i(rb_wdata_i[REC_W-1:0]),
       .re_i   (lb_rec_rd || lb_rec_issue),
       .raddr_i(lb_rec_rd ? lb_rec_waddr : lb_rec_addr),
       .rdata_o(lb_rec_rdata)
@@ -178,7 +192,7 @@ module mb_lbist #(
       .result_i     (lb_result),
       .fail_seg_i   (lb_seg),
       .lane_state_i (lane_state_o),
-      .rec_rdata_i  (lb_rec_rdata),
+      .rec_rdata_i  ({{(32 - REC_W) {1'b0}}, lb_rec_rdata}),
       .seg_mask_o   (lb_seg_mask_q),
       .run_cfg_o    (lb_run_cfg_q),
       .timeout_o    (lb_timeout_q),
@@ -253,7 +267,7 @@ module mb_lbist #(
       .lane_off_o   (lb_lane_off),
       .lane_own_o   (lb_lane_own),
       .rec_rd_i     (lb_rec_rd),
-      .rec_rdata_i  (lb_rec_rdata[25:0]),
+      .rec_rdata_i  (lb_rec_rdata),
       .rec_issue_o  (lb_rec_issue),
       .rec_addr_o   (lb_rec_addr),
       .dom_run_o    (lb_dom_run),
