@@ -198,12 +198,10 @@ The following rules apply:
 - Abort (stop key, preempted slice or the sequencer's abort) leaves from
   any cycle through the exit path and reports ``MB_ST_ABORTED``. Busy
   falls at most ``R + 7`` cycles after abort rises, where ``R`` is the
-  domain reset length, so at most 39 cycles. An exit that withdraws a
-  request before its acknowledge waits for that acknowledge to fall
-  instead (see *Isolation*), and busy falls at most ``8 + A`` cycles after
-  abort rises, where ``A`` is the number of cycles the acknowledge stays
-  high after ``iso_req_o`` falls. A run that completes, or fails a
-  compare, in the cycle the abort rises reports its own result.
+  domain reset length, so at most 39 cycles. The bound does not depend
+  on ``iso_ack_i``, because an exit that only withdraws a request does not
+  wait for the acknowledge (see *Isolation*). A run that completes, or
+  fails a compare, in the cycle the abort rises reports its own result.
 - A compare self-check needs no isolation and cannot be aborted. It ends
   within 48 cycles of its start.
 - Writes to ``RECORD``, ``SEG_DESC``, ``CHAIN_LEN``, the other
@@ -473,11 +471,17 @@ Two cases need care:
 
 - If the run leaves before the acknowledge is seen, the sequencer only
   withdraws ``iso_req_o``. Nothing was clamped, so no reset is given,
-  and none is given if the acknowledge rises later. The sequencer waits
-  until the synchronized acknowledge is low at least two cycles after the
-  request fell, or until the ``ISO_TIMEOUT`` count that started with the
-  request runs out, and only then counts as released. In any case it raises
-  no new request for the domain while the acknowledge is high.
+  and none is given if the acknowledge rises later. The domain counts as
+  released once ``iso_req_o`` is low, and the run ends without waiting for
+  the acknowledge. The sequencer then sets the domain's withdrawn flag,
+  which holds off every new request for that domain, from a run of any
+  owner, until the synchronized acknowledge is low at least two cycles
+  after the request fell, or until the ``ISO_TIMEOUT`` count that started
+  with the withdrawn request runs out. A run that needs the domain waits
+  for the flag to clear, and its own ``ISO_TIMEOUT`` count starts then. It
+  still raises no request while the synchronized acknowledge is high, so
+  an acknowledge held past that count fails the run with
+  ``MB_CODE_LB_ISO_TO``.
 - ``iso_req_o``, ``clamp_o`` and the per-domain isolated and withdrawn
   flags sit on the power-on reset and are not written while the freeze is
   high. After a warm reset, a domain whose isolated flag is set runs the

@@ -410,6 +410,11 @@ cycles, counted from the cycle in which its ``abort`` rises to its
 ``done`` cycle. mb_lbist answers after its exit path (clocks and
 scan-enable off, the domain reset of at most 32 cycles, clamps and
 isolation released) and mb_mbist after the cut word has been restored.
+A slice preempted before its domain was clamped only withdraws
+``iso_req_o``, and mb_lbist answers without waiting for ``iso_ack_i``
+to fall. The bound therefore holds whatever the responder does, and a
+later slice of that domain waits for the acknowledge instead (see
+*Isolation* in the logic self-test section).
 The scheduler being disabled (``sched_en_i`` low) aborts a running slice
 through the arbiter in the same way, one cycle earlier.
 

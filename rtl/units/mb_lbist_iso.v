@@ -74,8 +74,9 @@ module mb_lbist_iso (
           iso_req_d = 1'b0;
           iso_withdrawn_d = 1'b1;
         end else if (iso_withdrawn_q) begin
-          // A withdrawn request waits for its acknowledge to fall, for at most
-          // the isolation timeout. Nothing was clamped, so no reset follows.
+          // Hold off the next request until the acknowledge of the withdrawn
+          // one has fallen, or its isolation timeout has run out. The domain
+          // was never clamped, so it already counts as released.
           if (iso_ack_settled || iso_timer_zero) begin
             iso_withdrawn_d = 1'b0;
           end
@@ -184,7 +185,7 @@ module mb_lbist_iso (
   assign test_mode_o = iso_test_mode_q;
   assign dom_rst_n_o = iso_dom_rst_n_q;
   assign ready_o = (iso_state_q == ST_ISO);
-  assign idle_o = (iso_state_q == ST_IDLE) && !iso_isolated_q && !iso_req_q && !iso_withdrawn_q;
+  assign idle_o = (iso_state_q == ST_IDLE) && !iso_isolated_q && !iso_req_q;
   assign err_o = (iso_state_q == ST_ERR);
 
 endmodule
