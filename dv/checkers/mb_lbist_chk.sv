@@ -45,14 +45,12 @@ module mb_lbist_chk #(
   assert property (@(posedge clk) disable iff (!rst_clk_n) pm_req |=> !pm_req);
 
   // ABORT BOUND
-  // An exit that withdrew a request waits for its acknowledge to fall, so a
-  // cycle with an acknowledge high over a low request does not count. The
-  // bound is then the specified 8 + A, with A the cycles of that wait.
+  // Every cycle counts, including those in which a withdrawn request's
+  // acknowledge is still high.
   int abort_cycles;
-  wire ack_wait = |(iso_ack_i & ~iso_req_o);
   always_ff @(posedge clk or negedge rst_clk_n) begin
     if (!rst_clk_n) abort_cycles <= 0;
-    else if (abort_i && busy_o) abort_cycles <= ack_wait ? abort_cycles : abort_cycles + 1;
+    else if (abort_i && busy_o) abort_cycles <= abort_cycles + 1;
     else abort_cycles <= 0;
   end
   a_abort_bound :

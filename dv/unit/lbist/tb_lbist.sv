@@ -230,6 +230,7 @@ module tb_lbist #(
   // ISOLATION RESPONDER
   // A request once seen is acknowledged after the delay, even if it was withdrawn meanwhile.
   int ack_delay[NDOM];
+  int ack_hold[NDOM];  // extra cycles the acknowledge stays high after the request falls
   bit ack_never[NDOM];
   int ack_count[NDOM];
   bit ack_pending[NDOM];
@@ -248,7 +249,7 @@ module tb_lbist #(
           ack_count[d] <= ack_count[d] + 1;
         end
       end else if (iso_ack[d] && !iso_req[d]) begin
-        if (ack_count[d] >= ack_delay[d]) begin
+        if (ack_count[d] >= ack_delay[d] + ack_hold[d]) begin
           iso_ack[d]   <= 1'b0;
           ack_count[d] <= 0;
         end else begin
@@ -720,6 +721,7 @@ module tb_lbist #(
   initial begin
     for (int d = 0; d < NDOM; d++) begin
       ack_delay[d] = 3 + d;
+      ack_hold[d] = 0;
       ack_never[d] = 1'b0;
       ack_count[d] = 0;
       ack_pending[d] = 1'b0;
@@ -1001,6 +1003,51 @@ module tb_lbist #(
       fail($sformatf(
            "%0d resets of %0d cycles after the late acknowledge", rst_pulses[0], last_rst_len[0]));
     ack_delay[0] = 3;
+
+    // abort while the acknowledge is high but not yet seen: busy falls at
+    // once, and the next run requests only after the held acknowledge falls
+    ack_hold[0] = 150;
+    clear_rst_len();
+    while (iso_ack[0]) @(negedge clk);
+    start_run(MB_OWN_SW, 6'd0);
+    while (!iso_req[0]) @(negedge clk);
+    while (!iso_ack[0]) @(negedge clk);
+    abort = 1'b1;
+    abort_cycle = cycle;
+    wait_done(200);
+    abort = 1'b0;
+    $display("tb_lbist: abort to done %0d cycles under a held acknowledge",
+             done_cycle - abort_cycle);
+    if (done_cycle - abort_cycle > 7) fail("held acknowledge kept busy over 8 cycles after abort");
+    if (!iso_ack[0]) fail("acknowledge fell before the release");
+    if (iso_req[0] || clamp[0]) fail("held acknowledge left isolation");
+    start_run(MB_OWN_SW, 6'd0);
+    while (!clamp[0]) @(negedge clk);
+    if (req_with_ack[0] != 0) fail("request raised while the held acknowledge was high");
+    if (rst_pulses[0] != 0) fail("held acknowledge gave a domain reset");
+    abort = 1'b1;
+    wait_done(200);
+    abort = 1'b0;
+    if (rst_pulses[0] != 1) fail("no reset after the run that followed the held acknowledge");
+
+    // a run that meets an acknowledge held past its isolation timeout fails
+    ack_hold[0] = 600;
+    rb_write(6, A_ISO_TIMEOUT, 32'd100);
+    clear_rst_len();
+    while (iso_ack[0]) @(negedge clk);
+    start_run(MB_OWN_SW, 6'd0);
+    while (!iso_req[0]) @(negedge clk);
+    while (!iso_ack[0]) @(negedge clk);
+    abort = 1'b1;
+    wait_done(200);
+    abort = 1'b0;
+    run_expect(MB_OWN_SW, 6'd0, MB_ST_FAIL, MB_CODE_LB_ISO_TO, 8'd0, "held acknowledge timeout");
+    if (!iso_ack[0]) fail("acknowledge fell before the isolation timeout");
+    if (req_with_ack[0] != 0 || iso_req[0]) fail("request raised under the held acknowledge");
+    if (rst_pulses[0] != 0) fail("held acknowledge timeout gave a domain reset");
+    ack_hold[0] = 0;
+    while (iso_ack[0]) @(negedge clk);
+    rb_write(6, A_ISO_TIMEOUT, 32'd200);
 
     // warm reset while isolated: the domain is reset before its request drops
     setup_program(2, 2);
