@@ -41,8 +41,10 @@ localparam int ST_SW_DONE = 2;
 localparam int ST_SW_FAIL = 3;
 localparam int ST_BUSY_REFUSED = 6;
 localparam int ST_ACCESS_ERR = 7;
+localparam int ST_CHK_DONE = 4;
 localparam int ST_POST_BUSY = 16;
 localparam int ST_SW_BUSY = 17;
+localparam int ST_SCHED_ON = 18;
 
 // seq STATUS fields
 localparam int SEQ_ST_ACTIVE = 0;

@@ -2,8 +2,6 @@
 mb_tlm_pkg::mb_tlm_arb arb;
 
 localparam logic [3:0] OWN_IGNORED_TARGETS[3] = '{4'd5, 4'd9, 4'd15};
-localparam int ST_CHK_DONE = 4;
-localparam int ST_SCHED_ON = 18;
 
 task automatic owner_check(input string what);
   rd_check(SEQ_OWNER, arb.owner_word(), 32'h0000_03FF, {what, ": OWNER"});

@@ -5,7 +5,6 @@ localparam logic [31:0] SRC_IMG_ZERO_CRC = 32'h2144_DF1C;  // zlib.crc32 of four
 localparam int SRC_MEM = 1;
 localparam int SRC_RAIL = 0;
 localparam int SRC_CLOCK = 1;
-localparam int ST_CHK_DONE = 4;
 
 longint unsigned src_event_cycle;
 int unsigned src_falls_before;
