@@ -1,4 +1,5 @@
 `include "test_lbist.svh"
+`include "test_lbist_ctrl.svh"
 
 // TEST SELECTION
 task automatic run_test_lbist(input string name, output bit found);
@@ -23,5 +24,9 @@ task automatic run_test_lbist(input string name, output bit found);
     `TB_TEST(lbist_warm_slice)
     `TB_TEST(lbist_late_ack)
     `TB_TEST(lbist_iso_timeout)
+    `TB_TEST(lbist_tables)
+    `TB_TEST(lbist_cfg_codes)
+    `TB_TEST(lbist_warm_iso)
+    `TB_TEST(lbist_rts_withdraw)
   join
 endtask

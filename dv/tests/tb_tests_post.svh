@@ -1,4 +1,5 @@
 `include "test_post_full.svh"
+`include "test_post_stop.svh"
 
 // TEST SELECTION
 task automatic run_test_post(input string name, output bit found);
@@ -13,5 +14,6 @@ task automatic run_test_post(input string name, output bit found);
     `TB_TEST(post_full_dr3_supply)
     `TB_TEST(post_full_dr3_warm)
     `TB_TEST(post_budget)
+    `TB_TEST(post_stop_img)
   join
 endtask

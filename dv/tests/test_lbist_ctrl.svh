@@ -1,0 +1,304 @@
+// SCHEDULER REGISTERS USED HERE
+localparam logic [15:0] LBT_RTS_STATUS = 16'h9000;
+localparam logic [15:0] LBT_RTS_SLICES = 16'h9018;
+localparam int LBT_RTS_ST_REQ = 2;
+localparam int LBT_RTS_ST_BUSY = 3;
+
+// lbt_table_fill(seed, golden, xmask, salt): distinct values in every entry of window 7
+task automatic lbt_table_fill(output logic [31:0] seeds[16], output logic [63:0] goldens[16],
+                              output logic [63:0] xmasks[16], input logic [31:0] salt);
+  for (int e = 0; e < 16; e++) begin
+    seeds[e]   = salt ^ {4{8'(e)}} ^ 32'h5A00_00A5;
+    goldens[e] = {salt ^ 32'h0F1E_2D3C ^ 32'(e << 24), ~salt ^ 32'(e * 32'h0101)};
+    xmasks[e]  = {~salt ^ 32'(e << 8), salt ^ 32'(e * 32'h0100_0001)};
+  end
+endtask
+
+// lbt_table_check(what, seeds, goldens, xmasks): every word of window 7 reads back
+task automatic lbt_table_check(input string what, input logic [31:0] seeds[16],
+                               input logic [63:0] goldens[16], input logic [63:0] xmasks[16]);
+  logic [63:0] mask;
+  mask = (lbt.nchain >= 64) ? '1 : ((64'd1 << lbt.nchain) - 1);
+  for (int e = 0; e < 16; e++) begin
+    rd_check(LBT_SEED + 16'(4 * e), seeds[e], '1, $sformatf("%s: SEED%0d", what, e));
+    rd_check(LBT_GOLDEN + 16'(8 * e), goldens[e][31:0], '1, $sformatf("%s: GOLDEN%0d low", what, e));
+    rd_check(LBT_GOLDEN + 16'(8 * e + 4), goldens[e][63:32], '1, $sformatf(
+             "%s: GOLDEN%0d high", what, e));
+  end
+  for (int i = 0; i < 4 * MB_NDOM; i++) begin
+    rd_check(LBT_XMASK + 16'(8 * i), xmasks[i][31:0] & mask[31:0], '1, $sformatf(
+             "%s: XMASK%0d low", what, i));
+    rd_check(LBT_XMASK + 16'(8 * i + 4), xmasks[i][63:32] & mask[63:32], '1, $sformatf(
+             "%s: XMASK%0d high", what, i));
+  end
+endtask
+
+task automatic lbt_table_write(input logic [31:0] seeds[16], input logic [63:0] goldens[16],
+                               input logic [63:0] xmasks[16]);
+  for (int e = 0; e < 16; e++) begin
+    wr(LBT_SEED + 16'(4 * e), seeds[e]);
+    lbt_wr64(LBT_GOLDEN + 16'(8 * e), goldens[e]);
+  end
+  for (int i = 0; i < 4 * MB_NDOM; i++) lbt_wr64(LBT_XMASK + 16'(8 * i), xmasks[i]);
+endtask
+
+// TESTS
+
+// Seeds, goldens and X-masks read back in every bit, and hold while a run is busy
+task automatic test_lbist_tables();
+  logic [31:0] seeds  [16];
+  logic [63:0] goldens[16];
+  logic [63:0] xmasks [16];
+  logic [31:0] data;
+  int dom;
+
+  // reset contents
+  power_on_reset();
+  if (lbt == null) lbt = new(BUILD);
+  lbt.power_on_reset();
+  lbt_load(lbt_case_name("reset"));
+  for (int i = 0; i < 4 * MB_NDOM; i++) begin
+    check_eq($sformatf("model: reset XMASK%0d", i), lbt.xmask[i][31:0] | lbt.xmask[i][63:32], 0);
+    rd_check(LBT_XMASK + 16'(8 * i), 32'h0, '1, $sformatf("reset XMASK%0d low", i));
+    rd_check(LBT_XMASK + 16'(8 * i + 4), 32'h0, '1, $sformatf("reset XMASK%0d high", i));
+  end
+
+  // a pattern and its complement, so every bit is written both ways
+  lbt_table_fill(seeds, goldens, xmasks, 32'hC33C_9669);
+  lbt_table_write(seeds, goldens, xmasks);
+  lbt_table_check("pattern", seeds, goldens, xmasks);
+  for (int e = 0; e < 16; e++) begin
+    seeds[e]   = ~seeds[e];
+    goldens[e] = ~goldens[e];
+    xmasks[e]  = ~xmasks[e];
+  end
+  lbt_table_write(seeds, goldens, xmasks);
+  lbt_table_check("complement", seeds, goldens, xmasks);
+
+  // writes while the engine is busy are dropped, so the run still meets its goldens
+  lbt_load(lbt_case_name("short"));
+  lbt_program();
+  dom = (BUILD == 1) ? 0 : 3;
+  lbt_set_domains(4'(1 << dom));
+  lbt_sw_start('0);
+  while (iso_req[dom] !== 1'b1) @(posedge clk);
+  rd(LBT_STATUS, data);
+  check_eq("STATUS.BUSY in the run", data[LBT_ST_BUSY], 1'b1);
+  lbt_table_fill(seeds, goldens, xmasks, 32'h0FF0_A55A);
+  lbt_table_write(seeds, goldens, xmasks);
+  rd(LBT_STATUS, data);
+  check_eq("STATUS.BUSY after the writes", data[LBT_ST_BUSY], 1'b1);
+  for (int e = 0; e < 16; e++) begin
+    seeds[e]   = lbt.seed[e];
+    goldens[e] = lbt.golden[e];
+  end
+  for (int i = 0; i < 4 * MB_NDOM; i++) xmasks[i] = lbt.xmask[i];
+  lbt_table_check("written while busy", seeds, goldens, xmasks);
+  lbt_sw_finish("busy_writes");
+  lbt_table_check("after the run", seeds, goldens, xmasks);
+endtask
+
+// Start-time and in-run configuration errors that no other test reaches
+task automatic test_lbist_cfg_codes();
+  bit done;
+  int dom;
+  int rec;
+  logic [25:0] rec_saved;
+
+  lbt_setup(lbt_case_name("short"));
+  lbt.mask_sw = 4'hF;
+  lbt_program_run();
+
+  // two lanes at different points cannot continue together
+  if (BUILD == 0) begin
+    lbt_set_domains(4'b0001, 2);
+    lbt_sw_run("lane0_two_intervals");
+    lbt_set_domains(4'b0010, 3);
+    lbt_sw_run("lane1_three_intervals");
+    lbt_set_domains(4'b0011, 0);
+    lbt_sw_run("continue_apart", LBT_CONTINUE);
+    check_eq("model: continue of lanes apart", lbt.result[15:8], MB_CODE_LB_CFG);
+  end
+
+  // a record with zero patterns fails the run through the exit path
+  dom = (BUILD == 1) ? 0 : 2;
+  rec = lbt.seg_start[0];
+  rec_saved = lbt.rec[rec];
+  wr(LBT_RECORD + 16'(4 * rec), {6'd0, rec_saved[25:16], 16'd0});
+  lbt_set_domains(4'(1 << dom));
+  lbt_sw_start('0);
+  lbt.result = {MB_ST_FAIL, MB_UNIT_LBIST, MB_CODE_LB_CFG, 8'h00};
+  lbt.source = MB_SRC_LOGIC_CFG;
+  lbt_wait_status(ST_SW_DONE, 5000, done);
+  check(done, "zero-pattern run did not finish");
+  lbt_check_result("zero_patterns");
+  check(lbt_clamp_rise[dom] >= 0, "zero_patterns: the domain was never isolated");
+  check_eq("zero_patterns: shift cycles", lbt_shift[dom], 0);
+  lbt_check_exit("zero_patterns", dom);
+  lbt_check_events("zero_patterns");
+  wr(LBT_RECORD + 16'(4 * rec), {6'd0, rec_saved});
+
+  // the LOGIC stage of a POST with an empty POST mask
+  lbt.mask_post = 4'h0;
+  lbt_program_run();
+  tlm.stg_en = 5'b01000;
+  tlm.set_parent(MB_STG_LOGIC, MB_STG_NONE);
+  lbt_mon_clear();
+  lbt.run(MB_OWN_POST);
+  check_eq("model: POST with an empty mask", lbt.result[15:8], MB_CODE_LB_CFG);
+  tlm.set_engine(MB_STG_LOGIC, lbt.result[22:20], MB_UNIT_LBIST, lbt.result[15:8], lbt.result[7:0],
+                 100);
+  seq_configure();
+  post_start_key();
+  tlm.post();
+  tlm.flt_event(lbt.source, lbt.result[15:8], lbt.result[7:0]);
+  wait_post_done(5000, done);
+  check(done, "POST with an empty POST mask did not finish");
+  check(post_pass === 1'b0, "post_pass_o high with an empty POST mask");
+  check_bank("POST with an empty mask");
+  check_flt("POST with an empty mask");
+  lbt_check_result("post_empty_mask");
+  for (int d = 0; d < MB_NDOM; d++)
+    check(lbt_iso_rise[d] < 0, $sformatf("post_empty_mask: domain %0d isolated", d));
+endtask
+
+// A warm reset while a request waits for its acknowledge, and a run that waits for the release
+task automatic test_lbist_warm_iso();
+  int dom;
+  int doms[$];
+  bit done;
+  logic [31:0] data;
+  longint unsigned start;
+
+  lbt_setup(lbt_case_name("short"));
+  dom = (BUILD == 1) ? 0 : 2;
+  doms.push_back(dom);
+  lbt_set_domains(4'(1 << dom));
+  lbt_ack_never[dom] = 1'b1;
+  lbt_reset_excuse[dom] = 1'b1;
+  lbt_sw_start('0);
+  while (iso_req[dom] !== 1'b1) @(posedge clk);
+  clocks(6);
+
+  // warm reset: the request is held, then withdrawn without a domain reset
+  lbt_mon_clear();
+  @(negedge clk);
+  rst_n = 1'b0;
+  clocks(6);
+  check(iso_req[dom] === 1'b1 && clamp[dom] === 1'b0, "request not held through the warm reset");
+  @(negedge clk);
+  rst_n = 1'b1;
+  tlm.warm_reset();
+  lbt.warm_reset();
+
+  // The acknowledge now rises late and stays up, which holds off the release.
+  lbt_ack_force[dom] = 1'b1;
+  clocks(8);
+  check(iso_req[dom] === 1'b0, "request not withdrawn after the warm reset");
+  check(clamp[dom] === 1'b0 && test_mode[dom] === 1'b0, "withdrawn domain clamped");
+  check_eq("withdrawn domain: resets", lbt_rst_pulses[dom], 0);
+
+  // a run started meanwhile waits without isolating, and a stop ends it
+  lbt_mon_clear();
+  run_key(MB_TGT_LBIST);
+  clocks(40);
+  rd(LBT_STATUS, data);
+  check_eq("waiting run: STATUS.BUSY", data[LBT_ST_BUSY], 1'b1);
+  for (int d = 0; d < MB_NDOM; d++)
+    check(lbt_iso_rise[d] < 0, $sformatf("waiting run: domain %0d requested", d));
+  lbt_stop("warm_wait_stop");
+  check_eq("warm_wait_stop: resets", lbt_rst_pulses[dom], 0);
+  lbt_check_events("warm_wait_stop");
+
+  // the acknowledge falls and the domain runs again
+  lbt_ack_force[dom] = 1'b0;
+  lbt_ack_never[dom] = 1'b0;
+  clocks(8);
+  lbt_reset_excuse[dom] = 1'b0;
+  lbt_load(lbt_case_name("short"));
+  lbt_program();
+  lbt_set_domains(4'(1 << dom));
+  lbt_sw_run("after_warm_withdraw");
+
+  // an acknowledge that never falls fails the next run at its isolation timeout
+  lbt.iso_timeout = 40;
+  lbt_program_run();
+  lbt_ack_force[dom] = 1'b1;
+  clocks(8);
+  lbt_sw_start('0);
+  lbt.result = {MB_ST_FAIL, MB_UNIT_LBIST, MB_CODE_LB_ISO_TO, 8'(dom)};
+  lbt.source = MB_SRC_LOGIC;
+  lbt_wait_status(ST_SW_DONE, 400, done);
+  check(done, "run with the acknowledge held high did not end");
+  lbt_check_result("ack_held_high");
+  check(lbt_iso_rise[dom] < 0, "ack_held_high: request raised while the acknowledge was high");
+  lbt_check_events("ack_held_high");
+  lbt_ack_force[dom] = 1'b0;
+  start = cycle;
+  while (iso_ack[dom] !== 1'b0 && cycle - start < 100) @(posedge clk);
+  clocks(8);
+  check(iso_req[dom] === 1'b0 && clamp[dom] === 1'b0, "ack_held_high: isolation left up");
+endtask
+
+// A slice request withdrawn before its grant, and one granted as its window closes
+task automatic test_lbist_rts_withdraw();
+  int dom;
+  bit busy_seen;
+  logic [31:0] data;
+  longint unsigned closed;
+  longint unsigned start;
+
+  check(BUILD == 0, "lbist_rts_withdraw needs the scheduler of the large build");
+  lbt_setup(lbt_case_name("short"));
+  dom = 1;
+
+  // a software run holds mb_lbist when the scheduler is enabled behind it
+  lbt_set_domains(4'b0001);
+  lbt_sw_start('0);
+  while (iso_req[0] !== 1'b1) @(posedge clk);
+  lbt_sched_on(4'(1 << dom));
+  rts_win = 1'b1;
+  busy_seen = 1'b0;
+  for (int i = 0; i < 20; i++) begin
+    @(posedge clk);
+    if (rts_busy === 1'b1) busy_seen = 1'b1;
+  end
+  rd(LBT_RTS_STATUS, data);
+  check_eq("waiting slice: STATUS", data[3:0], 4'b0111);
+  rts_win = 1'b0;
+  for (int i = 0; i < 20; i++) begin
+    @(posedge clk);
+    if (rts_busy === 1'b1) busy_seen = 1'b1;
+  end
+  check(!busy_seen, "withdrawn slice raised rts_busy_o");
+  rd(LBT_RTS_STATUS, data);
+  check_eq("withdrawn slice: STATUS", data[3:0], 4'b0001);
+  rd_check(LBT_RTS_SLICES, 32'd0, '1, "withdrawn slice: SLICES");
+  rd_check(LBT_RTS_LAST, 32'd0, '1, "withdrawn slice: LAST");
+  lbt_sw_finish("sw_under_scheduler");
+
+  // A window of four cycles closes in the cycle of the request, which the
+  // arbiter grants in the next cycle. The slice is then preempted at once.
+  lbt_mon_clear();
+  @(negedge clk);
+  rts_win = 1'b1;
+  repeat (4) @(negedge clk);
+  rts_win = 1'b0;
+  closed = cycle + 1;
+  start = cycle;
+  while (rts_busy !== 1'b1 && cycle - start < 8) @(posedge clk);
+  check(rts_busy === 1'b1, "slice granted as its window closed: rts_busy_o did not rise");
+  while (rts_busy === 1'b1 && cycle - start < 200) @(posedge clk);
+  figure("window_close_to_busy_low", cycle - closed);
+  check(cycle - closed <= mb_tlm_pkg::RTS_RELEASE_LIMIT, $sformatf(
+        "preempted slice: rts_busy_o low %0d cycles after the window closed", cycle - closed));
+  clocks(4);
+  rd_check(LBT_RTS_SLICES, 32'd1, '1, "preempted slice: SLICES");
+  rd_check(LBT_RTS_PREEMPTS, 32'd1, '1, "preempted slice: PREEMPTS");
+  rd_check(LBT_RTS_LAST, {1'b1, 2'b00, 5'(dom), 1'b0, MB_ST_ABORTED, MB_UNIT_LBIST, MB_CODE_NONE,
+                          8'h00}, '1, "preempted slice: LAST");
+  check(iso_req[dom] === 1'b0 && clamp[dom] === 1'b0 && test_mode[dom] === 1'b0,
+        "preempted slice: domain not released");
+  lbt_sched_off();
+  check_flt("after the slices");
+endtask
