@@ -1,4 +1,5 @@
 `include "test_clk.svh"
+`include "test_clk_hold.svh"
 
 // TEST SELECTION
 task automatic run_test_clk(input string name, output bit found);
@@ -17,5 +18,6 @@ task automatic run_test_clk(input string name, output bit found);
     `TB_TEST(clk_warm)
     `TB_TEST(clk_config)
     `TB_TEST(clk_load)
+    `TB_TEST(clk_held_stop)
   join
 endtask
