@@ -302,3 +302,35 @@ task automatic test_lbist_rts_withdraw();
   lbt_sched_off();
   check_flt("after the slices");
 endtask
+
+// A stop key while the first pair of a POST leaves, before the second pair is isolated
+task automatic test_lbist_post_stop();
+  bit done;
+  longint unsigned start;
+
+  check(BUILD == 0, "lbist_post_stop needs the two pairs of the large build");
+  lbt_setup(lbt_case_name("short"));
+  tlm.stg_en = 5'b01000;
+  tlm.set_parent(MB_STG_LOGIC, MB_STG_NONE);
+  tlm.set_engine(MB_STG_LOGIC, MB_ST_PASS, MB_UNIT_LBIST, MB_CODE_NONE, 8'd0, 1000);
+  seq_configure();
+  lbt_mon_clear();
+  post_start_key();
+
+  // the exit reset of the first pair, then the stop
+  start = cycle;
+  while (dom_rst_n[0] !== 1'b0 && cycle - start < 400_000) @(posedge clk);
+  check(dom_rst_n[0] === 1'b0, "the first pair never reached its exit reset");
+  run_key(MB_TGT_POST, KEY_STOP);
+  tlm.post(MB_STG_LOGIC, MB_CODE_ABORT_KEY);
+  wait_post_done(mb_tlm_pkg::ABORT_TIMEOUT + 200, done);
+  check(done, "POST stopped between the pairs did not finish");
+  check(post_pass === 1'b0, "post_pass_o after a stopped POST");
+  check_bank("stop between the pairs");
+  check_flt("stop between the pairs");
+  lbt.result = {MB_ST_ABORTED, MB_UNIT_LBIST, MB_CODE_NONE, 8'h00};
+  lbt_check_result("stop between the pairs");
+  for (int d = 0; d < 2; d++) lbt_check_exit("stop between the pairs", d);
+  for (int d = 2; d < MB_NDOM; d++)
+    check(lbt_iso_rise[d] < 0, $sformatf("domain %0d isolated after the stop", d));
+endtask
