@@ -15,5 +15,6 @@ task automatic run_test_post(input string name, output bit found);
     `TB_TEST(post_full_dr3_warm)
     `TB_TEST(post_budget)
     `TB_TEST(post_stop_img)
+    `TB_TEST(post_stop_img_end)
   join
 endtask

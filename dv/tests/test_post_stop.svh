@@ -46,3 +46,78 @@ task automatic test_post_stop_img();
   foreach (readonly[i]) wr(readonly[i], ~held[i]);
   foreach (readonly[i]) rd_check(readonly[i], held[i], '1, "image register after a write");
 endtask
+
+// IMAGE CHECK ENDING AS THE STOP ARRIVES
+localparam int STOP_SWEEP_BEFORE = 32;  // stop offsets before the calibrated end of the image, two bursts
+localparam int STOP_SWEEP_AFTER = 3;
+localparam int STOP_IMG_WORDS = 64;
+localparam logic [31:0] STOP_IMG_TRAILER_VALUE = 32'hA663_59F1;  // CRC-32 of 252 zero bytes
+
+// A 256-byte image of zeros that passes, read beside a long MEM stage
+task automatic post_stop_short_image();
+  power_on_reset();
+  engines_setup();
+  for (int w = 0; w < STOP_IMG_WORDS - 1; w++) ahb.poke(32'(4 * w), 32'h0);
+  ahb.poke(32'(4 * (STOP_IMG_WORDS - 1)), STOP_IMG_TRAILER_VALUE);
+  wr(FULL_IMG_BASE, 32'h0);
+  wr(FULL_IMG_LEN, 32'(4 * STOP_IMG_WORDS));
+  tlm.set_engine(MB_STG_IMG, MB_ST_PASS, MB_UNIT_CRC, MB_CODE_NONE, 8'd0, 100);
+  tlm.stg_en = 5'b10100;
+  tlm.set_parent(MB_STG_MEM, MB_STG_NONE);
+  tlm.set_parent(MB_STG_IMG, MB_STG_NONE);
+  tlm.wdog[MB_STG_MEM] = STOP_MEM_LIMIT;
+  seq_configure();
+endtask
+
+// A stop key swept across the end of the image check
+task automatic test_post_stop_img_end();
+  logic [31:0] data;
+  longint unsigned key;
+  int finish;
+  int kept;
+  int aborted;
+  bit done;
+
+  // the end of the image without a stop, as seen by polling
+  post_stop_short_image();
+  post_start_key();
+  key = cycle;
+  do rd(FULL_IMG_STATUS, data); while (data[1] !== 1'b1 && cycle - key < 2000);
+  check_eq("calibration: IMG_STATUS.DONE", data[1], 1'b1);
+  finish = int'(cycle - key);
+  figure("short_image_key_to_done_seen", finish);
+  run_key(MB_TGT_POST, KEY_STOP);
+  tlm.post(MB_STG_MEM, MB_CODE_ABORT_KEY, 1'b1);
+  wait_post_done(mb_tlm_pkg::ABORT_TIMEOUT + 200, done);
+  check(done, "calibration POST did not stop");
+  check_bank("calibration");
+
+  // Each stop keeps the image's own result or records ABORTED, as IMG_STATUS tells.
+  kept = 0;
+  aborted = 0;
+  for (int offset = (finish > STOP_SWEEP_BEFORE) ? finish - STOP_SWEEP_BEFORE : 0;
+       offset <= finish + STOP_SWEEP_AFTER; offset++) begin
+    string what;
+    bit finished;
+    what = $sformatf("stop %0d cycles after the key", offset);
+    post_stop_short_image();
+    post_start_key();
+    key = cycle;
+    while (cycle - key < longint'(offset)) @(posedge clk);
+    run_key(MB_TGT_POST, KEY_STOP);
+    wait_post_done(mb_tlm_pkg::ABORT_TIMEOUT + 200, done);
+    check(done, {what, ": POST did not stop"});
+    rd(FULL_IMG_STATUS, data);
+    check(data[4:2] == MB_ST_PASS || data[4:2] == MB_ST_ABORTED, $sformatf(
+          "%s: IMG_STATUS.STATUS %0d", what, data[4:2]));
+    finished = (data[4:2] == MB_ST_PASS);
+    if (finished) kept++;
+    else aborted++;
+    tlm.post(MB_STG_MEM, MB_CODE_ABORT_KEY, finished);
+    check_bank(what);
+    check_flt(what);
+  end
+  figure("stops_with_image_result", kept);
+  figure("stops_with_image_aborted", aborted);
+  check(kept != 0 && aborted != 0, "the stops did not straddle the end of the image");
+endtask
