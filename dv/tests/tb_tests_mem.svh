@@ -1,5 +1,6 @@
 `include "test_mem.svh"
 `include "test_rts.svh"
+`include "test_rts_reads.svh"
 
 // TEST SELECTION
 task automatic run_test_mem(input string name, output bit found);
@@ -24,6 +25,7 @@ task automatic run_test_mem(input string name, output bit found);
     `TB_TEST(rts_dr7)
     `TB_TEST(rts_supply)
     `TB_TEST(rts_warm)
+    `TB_TEST(rts_state_reads)
   join
 `ifndef MB_TB_GATE
   if (found && name.substr(0, 2) == "rts") begin
