@@ -257,6 +257,9 @@ task automatic test_lbist_rts_withdraw();
   lbt_sw_start('0);
   while (iso_req[0] !== 1'b1) @(posedge clk);
   lbt_sched_on(4'(1 << dom));
+
+  // The window moves on falling edges, away from the sampling edge of the checkers.
+  @(negedge clk);
   rts_win = 1'b1;
   busy_seen = 1'b0;
   for (int i = 0; i < 20; i++) begin
@@ -265,6 +268,7 @@ task automatic test_lbist_rts_withdraw();
   end
   rd(LBT_RTS_STATUS, data);
   check_eq("waiting slice: STATUS", data[3:0], 4'b0111);
+  @(negedge clk);
   rts_win = 1'b0;
   for (int i = 0; i < 20; i++) begin
     @(posedge clk);
