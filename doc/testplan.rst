@@ -506,6 +506,12 @@ scheduler tests is because the small build has no scheduler.
      - A wrong ``EXPECT`` staged with ``HOLD`` set is not committed, and
        one written during a run applies only after it. Both builds.
      - Clock monitor, Register load
+   * - ``clk_held_stop``
+     - A start that meets a commit pending for a 4,000-cycle window is held
+       in the core, and a stop key in the hold ends the stage ABORTED with
+       every clock still off. The reference window then gives a passing
+       stage. Both builds.
+     - Clock monitor, Register load and Stage run; Sequencer, Stops
    * - ``mem_post_pass``
      - MEM stage on clean memories, with functional traffic before, during
        and after the run on one memory per group. Both builds.
@@ -598,6 +604,12 @@ scheduler tests is because the small build has no scheduler.
        restored, a read of it waits at the functional port, and the
        scheduler comes back disabled and cleared.
      - Run-time scheduler, Interactions; DR1
+   * - ``rts_state_reads``
+     - ``MEM_STATE`` reads with random gaps through a window of 16-word
+       slices on two memories. Every value read is a whole number of
+       slices, and the gaps between slices differ by at most the one cycle
+       that a read holding the table adds.
+     - Run-time scheduler, Registers and Windows and slices
    * - ``rts_short_windows``
      - Domain 2 has a service interval of 60,000 patterns, which no window
        of 6,500 cycles holds, and shares 32 windows with memories 1, 6 and
@@ -699,6 +711,36 @@ scheduler tests is because the small build has no scheduler.
      - A domain that never acknowledges isolation fails the run with the
        isolation timeout code and its fault event. Both builds.
      - Logic self-test, Isolation and Results and fault events
+   * - ``lbist_tables``
+     - Every word of ``SEED``, ``GOLDEN`` and ``XMASK`` written with a
+       pattern and its complement and read back, X-mask bits above
+       ``NCHAIN`` reading zero. Writes while a run is busy are dropped and
+       the run still meets its goldens. Both builds.
+     - Logic self-test, Registers, window 7 and Reset contents
+   * - ``lbist_cfg_codes``
+     - A continue of two lanes at different points is refused at start
+       (large build), a record with zero patterns fails the run through
+       the exit path, and a POST with an empty POST mask fails LOGIC with
+       nothing isolated. Both builds.
+     - Logic self-test, Runs and Results and fault events
+   * - ``lbist_warm_iso``
+     - A warm reset while a request waits for its acknowledge withdraws it
+       with no domain reset. A run started while the late acknowledge
+       holds off the release waits without isolating and is stopped, a
+       later run passes, and an acknowledge that stays high fails the
+       next run at its isolation timeout. Both builds.
+     - Logic self-test, Isolation
+   * - ``lbist_rts_withdraw``
+     - A slice request that waits behind a software run is withdrawn when
+       its window closes, and ``rts_busy_o`` never rises for it. A window
+       of four cycles closes in the cycle of the request, the slice is
+       granted and at once preempted, and ``SLICES``, ``PREEMPTS`` and
+       ``LAST`` count it.
+     - Run-time scheduler, Windows and slices and Preemption
+   * - ``lbist_post_stop``
+     - A stop key in the exit reset of the first pair of a POST ends the
+       LOGIC stage ABORTED, and the second pair is never isolated.
+     - Logic self-test, Runs; Sequencer, Stops
    * - ``lbist_post``
      - POST with the LOGIC stage alone on the reset program. Both builds
        on short chains, and both builds again on the 200-flop chains of
@@ -800,6 +842,17 @@ scheduler tests is because the small build has no scheduler.
        strap POST that follows the recovery is stopped in SUP and the
        whole bank is compared. Both builds.
      - DR3; R2-6
+   * - ``post_stop_img``
+     - A stop key while MEM runs and the image is read beside it records
+       both stages ABORTED with the stop code, and the image reader's
+       read-only registers ignore writes. Both builds.
+     - Sequencer, Stops; Boot-image reader, Registers
+   * - ``post_stop_img_end``
+     - Stop keys swept from two bursts before the end of a 256-byte image
+       to just after it. A stop after the last burst was issued keeps the
+       image's own result, an earlier one records ABORTED, and both occur.
+       Both builds.
+     - Sequencer, Stops; Boot-image reader, Abort and reset
    * - ``hung_lbist``
      - A software logic run is stopped and the engine is then held busy
        at the top (busy forced high, done hidden). The hung-engine fault
