@@ -530,6 +530,12 @@ scheduler tests is because the small build has no scheduler.
        and lose 5. The clear zeroes count and overflow but keeps the
        result, and a second run logs from entry 0. Both builds.
      - Memory test, Registers
+   * - ``mem_log_saturate``
+     - A program of a write and eleven reads that expect the other
+       background fails every read of two memories, so that some 90,000
+       miscompares are lost past the full log. ``OVERFLOW`` stops at
+       0xFFFF, and a clear takes it back to zero. Both builds.
+     - Memory test, Registers and Failure log
    * - ``mem_budget``
      - An overweight memory is reported untested with the configuration
        code, a miscompare elsewhere takes precedence, and weights that

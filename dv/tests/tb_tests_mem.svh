@@ -1,6 +1,7 @@
 `include "test_mem.svh"
 `include "test_rts.svh"
 `include "test_rts_reads.svh"
+`include "test_mem_log.svh"
 
 // TEST SELECTION
 task automatic run_test_mem(input string name, output bit found);
@@ -16,6 +17,7 @@ task automatic run_test_mem(input string name, output bit found);
     `TB_TEST(mem_transparent)
     `TB_TEST(mem_warm_march)
     `TB_TEST(mem_warm_transparent)
+    `TB_TEST(mem_log_saturate)
     `TB_TEST(rts_enable)
     `TB_TEST(rts_rotation)
     `TB_TEST(rts_preempt)
