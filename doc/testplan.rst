@@ -304,12 +304,11 @@ scheduler tests is because the small build has no scheduler.
        clear refused while it is late and taken once it is disabled, and
        the software key and self-check refused while the scheduler runs
      - Run-time scheduler, Period-miss fault; Sequencer, Run arbiter
-   * - ``flt_hung_ports``
+   * - ``flt_iso_no_hang``
      - A late acknowledge held for 3,000 cycles with a stop swept across
-       the handshake, until the logic engine waits on it past the abort
-       limit. The hang code 1,024 cycles after the abort, the refused
-       software key, the clear once the engine ends, and a self-check
-       afterwards. Both builds
+       the handshake. Every stop ends the software run within 64 cycles
+       with the owner released and no watchdog event, and a self-check
+       runs afterwards. Both builds
      - Sequencer, Hung engines; Logic self-test, Isolation
    * - ``bank_warm_points``
      - Warm reset while MEM runs, after MEM has recorded its failure, with

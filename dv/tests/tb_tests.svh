@@ -66,7 +66,7 @@ task automatic run_test(input string name);
     `TB_TEST(flt_sources)
     `TB_TEST(flt_sources_engines)
     `TB_TEST(flt_sources_rts)
-    `TB_TEST(flt_hung_ports)
+    `TB_TEST(flt_iso_no_hang)
     `TB_TEST(bank_warm_points)
   join
   if (!found) run_test_eng(name, found);

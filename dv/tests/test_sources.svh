@@ -507,85 +507,68 @@ task automatic test_flt_sources_rts();
   src_clear("rts_period", MB_SRC_RTS_PERIOD);
 endtask
 
-// WDOG WITH THE HANG CODE, FROM THE ISOLATION PORTS
+// NO HANG FROM THE ISOLATION PORTS
 // The responder acknowledges every request 12 cycles after it rises, even a
 // withdrawn one, and holds the acknowledge for 3,000 cycles after the
-// request falls. A stop that lands just before the acknowledge is seen
-// leaves mb_lbist waiting for it to fall, past the abort limit.
-localparam int HUNG_PORT_ACK_LATE = 12;
-localparam int HUNG_PORT_ACK_HOLD = 3_000;
+// request falls. A stop anywhere around the acknowledge must end the run
+// within the release bound, with no watchdog event.
+localparam int ISO_PORT_ACK_LATE = 12;
+localparam int ISO_PORT_ACK_HOLD = 3_000;
+localparam int ISO_PORT_RELEASE = 64;
 
-task automatic test_flt_hung_ports();
+task automatic test_flt_iso_no_hang();
   logic [31:0] data;
   longint unsigned stop_cycle;
-  bit hung;
-  int unsigned waited;
+  longint unsigned worst;
+  bit held;
 
   power_on_reset();
   engines_setup();
   wr(FLT_MIN_ACT, SRC_MIN_ACT);
   wr(LBT_ISO_TIMEOUT, 32'h0000_FFFF);
   wr(LBT_RUN_CFG, 32'h1);
-  g_dom[0].iso.set_delay(HUNG_PORT_ACK_HOLD);
-  iso_ack_late[0] = HUNG_PORT_ACK_LATE;
+  g_dom[0].iso.set_delay(ISO_PORT_ACK_HOLD);
+  iso_ack_late[0] = ISO_PORT_ACK_LATE;
 
-  hung = 1'b0;
-  for (int offset = HUNG_PORT_ACK_LATE - 6; offset < HUNG_PORT_ACK_LATE + 6 && !hung; offset++) begin
+  worst = 0;
+  held = 1'b0;
+  for (int offset = ISO_PORT_ACK_LATE - 6; offset < ISO_PORT_ACK_LATE + 6; offset++) begin
     src_arm(MB_SRC_WDOG);
+    wr(REG_STATUS, 32'h0000_00FF);
     src_key(MB_TGT_LBIST);
     while (iso_req[0] !== 1'b1) @(posedge clk);
     clocks(offset);
     run_key(MB_TGT_LBIST, KEY_STOP);
     stop_cycle = cycle;
-    waited = 0;
-    do begin
-      rd(FLT_STATUS, data);
-      waited += 3;
-    end while (data[MB_SRC_WDOG] !== 1'b1 && waited < mb_tlm_pkg::ABORT_TIMEOUT + 60);
-    if (data[MB_SRC_WDOG] === 1'b1) begin
-      hung = 1'b1;
-      figure("hung_port_stop_offset", offset);
-    end else begin
-      note($sformatf("stop %0d cycles after the request: the engine answered", offset));
-      while (iso_ack[0] !== 1'b0 || iso_req[0] !== 1'b0) @(posedge clk);
-      clocks(4);
-    end
+
+    // run ends within the bound
+    do rd(REG_STATUS, data);
+    while (data[ST_SW_DONE] !== 1'b1 && cycle < stop_cycle + ISO_PORT_RELEASE + 16);
+    check(data[ST_SW_DONE] === 1'b1, $sformatf(
+          "stop %0d cycles after the request: run not done after %0d cycles", offset,
+          cycle - stop_cycle));
+    if (cycle - stop_cycle > worst) worst = cycle - stop_cycle;
+    rd_check(SEQ_OWNER, 32'h0, 32'h3 << (2 * MB_ENG_LBIST), $sformatf(
+             "stop %0d cycles after the request: owner released", offset));
+    if (iso_ack[0] === 1'b1 && iso_req[0] === 1'b0) held = 1'b1;
+
+    // no hang past the abort limit
+    clocks(mb_tlm_pkg::ABORT_TIMEOUT + 60);
+    rd(FLT_STATUS, data);
+    check(data[MB_SRC_WDOG] === 1'b0, $sformatf(
+          "stop %0d cycles after the request: watchdog event", offset));
+    while (iso_ack[0] !== 1'b0 || iso_req[0] !== 1'b0) @(posedge clk);
+    clocks(4);
   end
-  check(hung, "no stop offset left the engine waiting on the acknowledge");
-  if (!hung) return;
-
-  // the hang itself: event, first fault, err_n_o, and the software run ended
-  src_check("hung", MB_SRC_WDOG, MB_CODE_ENG_HUNG, 8'(MB_ENG_LBIST));
-  figure("hung_port_event_after_stop_key", src_event_cycle - stop_cycle);
-  check(src_event_cycle >= stop_cycle + mb_tlm_pkg::ABORT_TIMEOUT &&
-        src_event_cycle <= stop_cycle + mb_tlm_pkg::ABORT_TIMEOUT + 4, $sformatf(
-        "hung: event %0d cycles after the stop key's access", src_event_cycle - stop_cycle));
-  rd_check(REG_STATUS, 32'h0000_000C, 32'h0000_00FF, "hung: SW_DONE and SW_FAIL");
-  rd_check(SEQ_OWNER, 32'h0, 32'h3 << (2 * MB_ENG_LBIST), "hung: owner released");
-  check(iso_ack[0] === 1'b1, "hung: acknowledge no longer high");
-  src_clear_refused("hung: engine still busy", MB_SRC_WDOG);
-
-  // a software key for the hung engine is refused with the hang code
-  wr(FLT_FIRST, 32'h8000_0000);
-  tlm.flt_first[31] = 1'b0;
-  wr(REG_STATUS, 32'h0000_00FF);
-  run_key(MB_TGT_LBIST);
-  clocks(4);
-  tlm.flt_event(MB_SRC_WDOG, MB_CODE_ENG_HUNG, 8'(MB_ENG_LBIST));
-  check_flt("hung: refused key");
-  rd_check(REG_STATUS, 32'h1 << ST_BUSY_REFUSED, 32'h0000_00FF, "hung: BUSY_REFUSED");
-
-  // the acknowledge falls, the engine ends and the clear goes through
-  while (iso_ack[0] !== 1'b0) @(posedge clk);
-  clocks(40);
-  rd_check(FLT_CAUSE, 32'h0, 32'h1 << MB_SRC_WDOG, "hung: cause after the release");
-  src_clear("hung", MB_SRC_WDOG);
+  figure("iso_port_stop_to_done_worst", worst);
+  check(held, "no stop left the acknowledge high over a withdrawn request");
+  check(worst <= ISO_PORT_RELEASE, $sformatf("stop to done %0d cycles", worst));
 
   // the engine runs again
   iso_ack_late[0] = 0;
   g_dom[0].iso.set_delay(2);
   wr(REG_STATUS, 32'h0000_00FF);
   wr(REG_SELFCHK, {28'd0, MB_KEY_START});
-  src_sw_wait("self-check after the release", REG_STATUS, ST_CHK_DONE, 200);
-  rd_check(REG_STATUS, 32'h1 << ST_CHK_DONE, 32'h0000_00FF, "self-check after the release");
+  src_sw_wait("self-check afterwards", REG_STATUS, ST_CHK_DONE, 200);
+  rd_check(REG_STATUS, 32'h1 << ST_CHK_DONE, 32'h0000_00FF, "self-check afterwards");
 endtask
