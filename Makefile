@@ -90,7 +90,6 @@ budget:
 # MUTANTS
 mutants:
 	@SIM_CMD='$(TOP_SIM)' SIM_SEED_FMT='$(call sim_seed_arg,%s)' \
-	  SIM_BUILD_ERROR='$(sim_build_error)' \
 	  UNIT_CMD='$(call sim_cmd,-f dv/unit/{name}/files.f,tb_{name}) $(call sim_param_arg,BUILD={build}) $(call sim_seed_arg,1)' \
 	  $(PYTHON) scripts/mutants.py run
 

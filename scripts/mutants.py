@@ -194,10 +194,11 @@ def run(args):
 def run_one(sim, seed_fmt, work, spec, timeout):
     if spec.startswith("unit/"):
         # A unit testbench: unit/NAME:BUILD[:PLUSARGS], run by the command in UNIT_CMD.
-        name, build_no, extra = (spec[5:].split(":") + ["0", ""])[:3]
+        fields = spec[5:].split(":")
+        name, build_no, extra = (fields + ["0", ""][len(fields) - 1:])[:3]
         command = os.environ["UNIT_CMD"].format(name=name, build=build_no)
         command += " " + extra.replace(",", " ")
-        start_mark, fail_mark = None, "FAIL"
+        start_mark, fail_mark = "tb_%s: start" % name, "FAIL"
     else:
         # A top-level test: NAME:BUILD:SEED[:EXTRA words separated by commas].
         fields = spec.split(":")
@@ -217,10 +218,7 @@ def run_one(sim, seed_fmt, work, spec, timeout):
         handle.write(log)
     # A kill is the testbench's own verdict: a failed check, an assertion or
     # its cycle watchdog. A build error or a wall-clock timeout is none.
-    if start_mark is None:
-        started = status is not None and os.environ.get("SIM_BUILD_ERROR", "error:") not in log
-    else:
-        started = start_mark in log
+    started = start_mark in log
     if started and (fail_mark in log or status not in (0, None)):
         return "killed"
     if started and status == 0:

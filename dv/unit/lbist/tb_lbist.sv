@@ -1081,6 +1081,7 @@ module tb_lbist #(
   end
 
   initial begin
+    $display("tb_lbist: start");
     #50ms;
     $error("tb_lbist: timeout");
     $finish;

@@ -982,6 +982,7 @@ module tb_mbist #(
   end
 
   initial begin
+    $display("tb_mbist: start");
     #50ms;
     $error("timeout");
     $finish;
