@@ -10,8 +10,6 @@ EQV := eqcheck
 sim_cmd = $(SIM) sim --timescale 1ns/1ps --cache $(BUILD)/simcache $(1) --top $(2)
 sim_seed_arg = --seed $(1)
 sim_param_arg = -G $(1)
-# text the simulator prints when a build fails
-sim_build_error = poppy: error
 sim_xstart_arg = --two-state=random:$(1) --two-state-module mb_top
 
 # STRUCTURAL CHECK
