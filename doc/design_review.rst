@@ -271,3 +271,56 @@ test that failed on the landed design.
        configuration check and scan timeline for the logic engine, run
        control, register window and lane dispatch for the March engine.
      - Every logic and memory test; ``make unit``
+
+Cases from the release tests
+----------------------------
+
+The specification-driven tests written for the release (registers, fault
+sources, the result bank, run modes per owner and the scheduler's rules)
+found the cases below. Each test failed on the design before its fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - V-1
+     - A logic slice is withdrawn while its domain's acknowledge is high
+       but not yet seen. With the acknowledge held for 200 cycles,
+       ``rts_busy_o`` stays high for 211 cycles, and 8 of 45 withdrawals
+       miss the 64-cycle release.
+     - High
+     - A domain that was never clamped counts as released once its
+       request is low. A per-domain flag holds off any new request to it,
+       from a run of any owner, until its acknowledge falls or the
+       isolation timeout runs out. The engine's abort bound counts every
+       cycle.
+     - ``rts_held_ack``, ``flt_iso_no_hang``, the logic unit testbench's
+       held-acknowledge cases
+   * - V-2
+     - A stage failure reported in the frozen cycles before the internal
+       warm reset loads ``FIRST``, but the bank drops the stage record, so
+       after the recovery ``FIRST`` names MEM while its record reads
+       ABORTED.
+     - Medium
+     - While frozen, the bank also writes a failing stage record (IMG's
+       into the pending slot), and the recovery leaves it.
+     - ``frozen_record``
+   * - V-3
+     - An engine released at the 1,024-cycle abort limit reads free in
+       ``OWNER``, and no register shows that its ``busy`` is still high.
+     - Low
+     - ``STATUS.HUNG`` of the sequencer window shows a hung March, logic
+       or image engine until its ``busy`` falls.
+     - ``hung_lbist``, ``hung_crc``
+   * - V-4
+     - A write of ``0x04000000`` to ``RECORD0`` of the logic window reads
+       back ``0x04000000``. Every record stored bits [31:26], which the
+       table leaves unused.
+     - Low
+     - The record memory is 26 bits wide, and bits [31:26] read as zero.
+     - ``regs_reset``, ``regs_walk``
