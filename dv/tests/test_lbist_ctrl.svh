@@ -198,8 +198,9 @@ task automatic test_lbist_warm_iso();
   check(clamp[dom] === 1'b0 && test_mode[dom] === 1'b0, "withdrawn domain clamped");
   check_eq("withdrawn domain: resets", lbt_rst_pulses[dom], 0);
 
-  // a run started meanwhile waits without isolating, and a stop ends it
+  // a run of the withdrawn domain started meanwhile waits without isolating, and a stop ends it
   lbt_mon_clear();
+  lbt_set_domains(4'(1 << dom));
   run_key(MB_TGT_LBIST);
   clocks(40);
   rd(LBT_STATUS, data);
