@@ -17,7 +17,7 @@ KNOWN_FAIL := dv/tests/known_fail.txt
 BUILDS := 0 1
 TOP_SIM = $(call sim_cmd,-f $(RTL_LIST) -f $(TB_LIST),tb_top) +PYTHON=$(PYTHON_RUN)
 
-.PHONY: check lint elab test unit budget mutants mutants-equiv synth gate pnr golden fault-coverage clean
+.PHONY: check lint elab test unit budget mutants mutants-equiv synth gate pnr pnr-top golden fault-coverage clean
 
 # Coverage is run apart (make coverage) until it passes in full: see the
 # README's known issues.
@@ -128,11 +128,10 @@ gate:
 	done
 
 # LAYOUT
-# Both builds are past 40,000 cells (the small one has some 63,000), so each
-# unit of the large build is laid out and proved alone, at its own parameter
-# defaults. The March engine with its sixteen collars is past that size too:
-# it runs at half its memories and groups, and one collar and the failure
-# log also run alone. Largest first.
+# Each unit of the large build is laid out and proved alone, at its own
+# parameter defaults, to keep this target short. The March engine runs at
+# half its memories and groups, and one collar and the failure log also run
+# alone. Largest first.
 PNR_RUNS := mb_lbist mb_mbist mb_pm mb_sup mb_clk mb_col_log mb_rts mb_crc \
   mb_reg mb_seq mb_col mb_flt
 PNR_PARAMS_mb_mbist := NMEM=8 NGRP=2
@@ -146,21 +145,42 @@ pnr:
 	@$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-,$(PNR_RUNS)); status=$$?; \
 	  $(PYTHON) pnr/report.py $(BUILD)/pnr $(PNR_RUNS) || status=1; exit $$status
 
+# WHOLE TOP
+# The whole top of one build (pnr-top-b1, pnr-top-b0) from the same config
+# and constraints. These runs stay out of make pnr for their run time.
+PNR_TOP_BUILDS := 1
+
+pnr-top:
+	@mkdir -p $(BUILD)/pnr
+	@status=0; for b in $(PNR_TOP_BUILDS); do \
+	  $(MAKE) --no-print-directory pnr-top-b$$b || status=1; done; \
+	  $(PYTHON) pnr/report.py $(BUILD)/pnr $(foreach b,$(PNR_TOP_BUILDS),top-b$(b):mb_top) || status=1; \
+	  exit $$status
+
+# $(call pnr_run,RUN,TOP,BUILD_NUMBER,PARAMETERS): synthesis, layout and
+# equivalence of one block in $(BUILD)/pnr/RUN
+define pnr_run
+@rm -rf $(BUILD)/pnr/$(1) && mkdir -p $(BUILD)/pnr/$(1)/flow
+@echo "layout $(1) started"
+@start=$$(date +%s); \
+  $(call layout_synth_cmd,$(2),$(3),$(BUILD)/pnr/$(1)/synth,$(4)) \
+    > $(BUILD)/pnr/$(1)/synth.log 2>&1 || { echo "synthesis of $(1) failed, see $(BUILD)/pnr/$(1)/synth.log"; exit 1; }; \
+  synth=$$(date +%s); \
+  $(call layout_cmd,$(2),$(call layout_synth_netlist,$(BUILD)/pnr/$(1)/synth,$(2)),$(BUILD)/pnr/$(1)/flow,$(PNR_CORES)) \
+    > $(BUILD)/pnr/$(1)/flow.log 2>&1 || { echo "layout of $(1) failed, see $(BUILD)/pnr/$(1)/flow.log"; exit 1; }; \
+  layout=$$(date +%s); \
+  $(call equiv_cmd,$(2),$(3),$(BUILD)/pnr/$(1)/flow/results/ihp-sg13g2/$(2)/base/6_final.v,$(call layout_synth_stages,$(BUILD)/pnr/$(1)/synth),$(BUILD)/pnr/$(1)/equiv,$(4)); \
+  equiv_status=$$?; done=$$(date +%s); \
+  printf "synthesis %s\nlayout %s\nequivalence %s\n" $$((synth - start)) $$((layout - synth)) $$((done - layout)) \
+    > $(BUILD)/pnr/$(1)/times; \
+  echo "layout $(1) finished"; exit $$equiv_status
+endef
+
+pnr-top-b%:
+	$(call pnr_run,top-b$*,mb_top,$*,)
+
 pnr-%:
-	@rm -rf $(BUILD)/pnr/$* && mkdir -p $(BUILD)/pnr/$*/flow
-	@echo "layout $* started"
-	@start=$$(date +%s); \
-	  $(call layout_synth_cmd,$*,$(PNR_BUILD),$(BUILD)/pnr/$*/synth,$(PNR_PARAMS_$*)) \
-	    > $(BUILD)/pnr/$*/synth.log 2>&1 || { echo "synthesis of $* failed, see $(BUILD)/pnr/$*/synth.log"; exit 1; }; \
-	  synth=$$(date +%s); \
-	  $(call layout_cmd,$*,$(call layout_synth_netlist,$(BUILD)/pnr/$*/synth,$*),$(BUILD)/pnr/$*/flow,$(PNR_CORES)) \
-	    > $(BUILD)/pnr/$*/flow.log 2>&1 || { echo "layout of $* failed, see $(BUILD)/pnr/$*/flow.log"; exit 1; }; \
-	  layout=$$(date +%s); \
-	  $(call equiv_cmd,$*,$(PNR_BUILD),$(BUILD)/pnr/$*/flow/results/ihp-sg13g2/$*/base/6_final.v,$(call layout_synth_stages,$(BUILD)/pnr/$*/synth),$(BUILD)/pnr/$*/equiv,$(PNR_PARAMS_$*)); \
-	  equiv_status=$$?; done=$$(date +%s); \
-	  printf "synthesis %s\nlayout %s\nequivalence %s\n" $$((synth - start)) $$((layout - synth)) $$((done - layout)) \
-	    > $(BUILD)/pnr/$*/times; \
-	  echo "layout $* finished"; exit $$equiv_status
+	$(call pnr_run,$*,$*,$(PNR_BUILD),$(PNR_PARAMS_$*))
 
 # INDEPENDENT MODEL
 # Regenerates the golden include and the logic-test cases from the Python model.

@@ -39,7 +39,8 @@ def run_figures(run_dir, top):
     metrics_path = flow / "logs" / base / "6_report.json"
     metrics = json.loads(read(metrics_path))
     for key, name in (("finish__design__instance__count__stdcell", "cells"),
-                      ("finish__design__instance__area__stdcell", "area")):
+                      ("finish__design__instance__area__stdcell", "area"),
+                      ("finish__design__instance__utilization", "utilization")):
         if key not in metrics:
             raise Missing(f"no {key} in {metrics_path}")
         figures[name] = float(metrics[key])
@@ -80,22 +81,25 @@ def run_figures(run_dir, top):
 
 def main():
     if len(sys.argv) < 3:
-        sys.exit("usage: report.py BUILD_DIR RUN..")
+        sys.exit("usage: report.py BUILD_DIR RUN[:TOP]..")
     build = Path(sys.argv[1])
     failed = 0
-    print(f"{'run':12} {'synth':>7} {'cells':>7} {'area um2':>10} {'routed':>7} {'open':>4} {'drc':>4} "
+    print(f"{'run':12} {'synth':>7} {'cells':>7} {'area um2':>10} {'util':>5} {'routed':>7} {'open':>4} {'drc':>4} "
           f"{'setup s':>7} {'hold s':>7} {'setup f':>7} {'hold f':>7} {'equiv':>6} {'min':>5}")
-    for top in sys.argv[2:]:
+    # a run is named by its folder, and by its top where the two differ
+    for run in sys.argv[2:]:
+        name, _, top = run.partition(":")
         try:
-            f = run_figures(build / top, top)
+            f = run_figures(build / name, top or name)
         except (Missing, ValueError, json.JSONDecodeError) as error:
-            print(f"{top:12} FAIL {error}")
+            print(f"{name:12} FAIL {error}")
             failed += 1
             continue
         slacks = [f[f"{kind}_{corner}"] for corner in CORNERS for kind in ("setup", "hold")]
         good = (f["unrouted"] == 0 and f["drc"] == 0 and min(slacks) >= 0 and f["equiv"] == 0)
         verdict = "equal" if f["equiv"] == 0 else f"exit {f['equiv']}"
-        print(f"{top:12} {f['cells_in']:7.0f} {f['cells']:7.0f} {f['area']:10.0f} {f['routed']:7} {f['unrouted']:4} "
+        print(f"{name:12} {f['cells_in']:7.0f} {f['cells']:7.0f} {f['area']:10.0f} {100 * f['utilization']:4.1f}% "
+              f"{f['routed']:7} {f['unrouted']:4} "
               f"{f['drc']:4} {f['setup_slow']:7.3f} {f['hold_slow']:7.3f} {f['setup_fast']:7.3f} "
               f"{f['hold_fast']:7.3f} {verdict:>6} {f['minutes']:5.1f} {'PASS' if good else 'FAIL'}")
         for corner, delay, start, end, slack in f["paths"]:
