@@ -146,14 +146,13 @@ pnr:
 	  $(PYTHON) pnr/report.py $(BUILD)/pnr $(PNR_RUNS) || status=1; exit $$status
 
 # WHOLE TOP
-# The whole top of one build (pnr-top-b1, pnr-top-b0) from the same config
+# The whole top of each build (pnr-top-b1, pnr-top-b0) from the same config
 # and constraints. These runs stay out of make pnr for their run time.
-PNR_TOP_BUILDS := 1
+PNR_TOP_BUILDS := 1 0
 
 pnr-top:
 	@mkdir -p $(BUILD)/pnr
-	@status=0; for b in $(PNR_TOP_BUILDS); do \
-	  $(MAKE) --no-print-directory pnr-top-b$$b || status=1; done; \
+	@$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-top-b,$(PNR_TOP_BUILDS)); status=$$?; \
 	  $(PYTHON) pnr/report.py $(BUILD)/pnr $(foreach b,$(PNR_TOP_BUILDS),top-b$(b):mb_top) || status=1; \
 	  exit $$status
 
