@@ -16,7 +16,10 @@ export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY_LB_ADDON = 0.15
 
 # TIMING REPAIR
-export HOLD_SLACK_MARGIN = 0.2
+# Hold is repaired to 0.25 ns, because the final extraction takes up to
+# 0.04 ns off the slack that the repair saw, and the fast corner must end
+# with 0.2 ns or more.
+export HOLD_SLACK_MARGIN ?= 0.25
 export SETUP_SLACK_MARGIN = 0.05
 export TNS_END_PERCENT = 100
 
