@@ -67,7 +67,11 @@ module mb_apb_master #(
     req_prot  = prot;
     posted++;
     ticket = posted;
-    wait (completed == ticket);
+    // Wait on the counter, not on the comparison with this call's own
+    // ticket. Verilator gives every inlined call site of a level wait its
+    // own trigger and checks all of them in every time step, which took
+    // most of the run time of the long tests.
+    while (completed != ticket) @(completed);
     rdata = rsp_rdata;
     err   = rsp_err;
   endtask
