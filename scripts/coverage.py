@@ -9,6 +9,7 @@ import re
 import shutil
 import subprocess
 import sys
+import threading
 import time
 
 FIELD = re.compile("\x01([^\x02]*)\x02([^\x01]*)")
@@ -79,23 +80,35 @@ def run_one(run, out, python, rand_reset):
                f"+OUTDIR={scratch}", f"+verilator+seed+{run['seed']}", f"+verilator+rand+reset+{rand_reset}",
                *run["extra"], f"+verilator+coverage+file+{data}"]
     start = time.monotonic()
+    cpu = memory = 0.0
     with open(log, "w", encoding="utf-8") as handle:
         handle.write(" ".join(command) + "\n")
         handle.flush()
         try:
-            status = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT,
-                                    timeout=RUN_TIMEOUT_S).returncode
-        except subprocess.TimeoutExpired:
-            status = "timeout"
+            process = subprocess.Popen(command, stdout=handle, stderr=subprocess.STDOUT)
         except OSError as error:
             handle.write(f"coverage: cannot start the model: {error}\n")
             status = "no model"
+        else:
+            # wait4 gives the run's own CPU time and peak memory, which the
+            # shared machine does not distort as it does the wall time.
+            timer = threading.Timer(RUN_TIMEOUT_S, process.kill)
+            timer.start()
+            _, code, usage = os.wait4(process.pid, 0)
+            timer.cancel()
+            process.returncode = os.waitstatus_to_exitcode(code)
+            status = "timeout" if time.monotonic() - start >= RUN_TIMEOUT_S else process.returncode
+            cpu = usage.ru_utime + usage.ru_stime
+            memory = usage.ru_maxrss / 1024
     took = time.monotonic() - start
+    with open(log, "a", encoding="utf-8") as handle:
+        handle.write(f"coverage: exit {status}, wall {took:.1f} s, cpu {cpu:.1f} s, "
+                     f"peak memory {memory:.0f} MB\n")
     with open(log, encoding="utf-8", errors="replace") as handle:
         passed = status == 0 and bool(run["pass"].search(handle.read()))
     if not passed and os.path.exists(data):
         os.remove(data)
-    return passed, took
+    return passed, took, cpu, memory
 
 
 def command_run(args):
@@ -119,15 +132,16 @@ def command_run(args):
         os.makedirs(os.path.join(args.out, "data", f"b{build}"), exist_ok=True)
     os.makedirs(os.path.join(args.out, "log"), exist_ok=True)
 
-    # Longest first, by the times of the previous run, so that the slow
+    # Longest first, by the CPU times of the previous run, so that the slow
     # tests do not end up alone at the tail.
     times_path = os.path.join(args.out, "times.txt")
     previous = {}
     if os.path.exists(times_path):
         with open(times_path, encoding="utf-8") as handle:
             for text in handle:
-                tag, _, took = text.partition(" ")
-                previous[tag] = float(took)
+                words = text.split()
+                if len(words) >= 2 and not words[0].startswith("#"):
+                    previous[words[0]] = float(words[-2] if len(words) >= 4 else words[1])
     order = sorted(runs, key=lambda run: -previous.get(run["tag"], 1e9))
 
     failures = 0
@@ -137,8 +151,8 @@ def command_run(args):
         futures = {pool.submit(run_one, run, args.out, args.python, args.rand_reset): run for run in order}
         for future in concurrent.futures.as_completed(futures):
             run = futures[future]
-            passed, took = future.result()
-            times[run["tag"]] = took
+            passed, took, cpu, memory = future.result()
+            times[run["tag"]] = (took, cpu, memory)
             if passed:
                 verdict = "PASS"
             elif run["name"] in known:
@@ -147,14 +161,33 @@ def command_run(args):
                 verdict = "FAIL"
                 failures += 1
             print(f"{verdict:<10} {run['name']:<32} build {run['build']} seed {run['seed']:<6} "
-                  f"{' '.join(run['extra'])[:40]:<40} {took:6.0f}s", flush=True)
+                  f"{' '.join(run['extra'])[:40]:<40} {took:6.0f}s {cpu:6.0f}s cpu", flush=True)
     with open(times_path, "w", encoding="utf-8") as handle:
-        for tag, took in sorted(times.items()):
-            handle.write(f"{tag} {took:.1f}\n")
+        handle.write("# run wall_s cpu_s peak_mb\n")
+        for tag, (took, cpu, memory) in sorted(times.items()):
+            handle.write(f"{tag} {took:.1f} {cpu:.1f} {memory:.0f}\n")
+    load = os.getloadavg()
     print(f"coverage: {len(runs)} runs on {args.jobs} jobs in {time.monotonic() - start:.0f}s, "
-          f"{failures} unexpected failures, longest {max(times.values()):.0f}s, "
-          f"sum {sum(times.values()):.0f}s")
+          f"{failures} unexpected failures, longest {max(entry[0] for entry in times.values()):.0f}s, "
+          f"sum {sum(entry[0] for entry in times.values()):.0f}s wall and "
+          f"{sum(entry[1] for entry in times.values()):.0f}s cpu, "
+          f"load average {load[0]:.1f} {load[1]:.1f} {load[2]:.1f}")
     return 1 if failures else 0
+
+
+def command_time(args):
+    start = time.monotonic()
+    try:
+        process = subprocess.Popen(args.argv)
+    except OSError as error:
+        sys.exit(f"coverage: cannot start {args.argv[0]}: {error}")
+    _, code, usage = os.wait4(process.pid, 0)
+    process.returncode = os.waitstatus_to_exitcode(code)
+    load = os.getloadavg()
+    with open(args.out, "w", encoding="utf-8") as handle:
+        handle.write(f"wall {time.monotonic() - start:.0f} s, cpu {usage.ru_utime + usage.ru_stime:.0f} s, "
+                     f"peak {usage.ru_maxrss / 1048576:.1f} GB, load {load[0]:.1f}\n")
+    return process.returncode
 
 
 # COVERAGE DATA
@@ -405,8 +438,12 @@ def main():
     report.add_argument("--regions", type=int, default=0,
                         help="list this many of the largest regions of missed points")
 
+    timed = commands.add_parser("time", help="run a command and write its wall and CPU time")
+    timed.add_argument("--out", required=True, help="file for the figures")
+    timed.add_argument("argv", nargs=argparse.REMAINDER, metavar="COMMAND")
+
     args = parser.parse_args()
-    return command_run(args) if args.command == "run" else command_report(args)
+    return {"run": command_run, "report": command_report, "time": command_time}[args.command](args)
 
 
 if __name__ == "__main__":
