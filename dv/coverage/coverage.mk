@@ -6,10 +6,12 @@ COV_TARGET ?= 90
 COV_JOBS ?= $(shell nproc)
 COV_BUILDS ?= 0 1
 COV_OPT ?= -O1
+COV_OPT_SLOW ?= -O0
 COV_RAND_RESET ?= 2
 VERILATOR ?= verilator
 VERILATOR_COVERAGE ?= verilator_coverage
 PYTHON ?= python3
+COV_LOCK ?=
 
 # One model per testbench and build, shared by all of its runs. The top
 # testbench is split into groups of tests, each with the dispatch files
@@ -18,8 +20,8 @@ PYTHON ?= python3
 COV_GROUPS ?= core:tb_tests.svh,tb_tests_eng.svh,tb_tests_safety.svh,test_service.svh mem_clk:tb_tests_mem.svh,tb_tests_clk.svh \
   lbist_post:tb_tests_lbist.svh,tb_tests_post.svh sched:tb_tests_sched.svh
 COV_GROUP_NAMES := $(foreach g,$(COV_GROUPS),$(firstword $(subst :, ,$(g))))
-COV_MODELS := $(foreach b,$(COV_BUILDS),$(foreach g,$(COV_GROUP_NAMES),tb_top-$(g).b$(b)) \
-  tb_lbist.b$(b) tb_mbist.b$(b))
+COV_MODELS := $(foreach g,$(COV_GROUP_NAMES),$(foreach b,$(COV_BUILDS),tb_top-$(g).b$(b))) \
+  $(foreach b,$(COV_BUILDS),tb_lbist.b$(b) tb_mbist.b$(b))
 COV_BINARIES := $(foreach m,$(COV_MODELS),$(COV_DIR)/obj/$(m)/Vtb)
 COV_SOURCES := $(shell find rtl dv -type f -name '*.*v*' -o -type f -name '*.f' 2>/dev/null)
 
@@ -39,7 +41,7 @@ COV_VFLAGS := dv/coverage/coverage.vlt --cc --exe --main --timing --assert --cov
   -Wno-fatal -Wno-lint -Wno-style \
   --output-split 4000 --output-split-cfuncs 4000 --prefix Vtb -o Vtb
 
-.PHONY: coverage coverage-models
+.PHONY: coverage coverage-models FORCE
 
 # COVERAGE
 # The report follows even after a failed run, over the runs that passed.
@@ -56,33 +58,53 @@ coverage:
 
 coverage-models: $(COV_BINARIES)
 
-# The groups of one build are verilated one after the other, since each
-# peaks at about 7.5 GB. Compiles overlap the next verilation.
-$(foreach b,$(COV_BUILDS),$(foreach i,2 3 4 5 6 7 8 9,$(if $(word $(i),$(COV_GROUP_NAMES)),$(eval \
-  $(COV_DIR)/obj/tb_top-$(word $(i),$(COV_GROUP_NAMES)).b$(b)/Vtb.mk: | \
-  $(COV_DIR)/obj/tb_top-$(word $(word $(i),0 1 2 3 4 5 6 7 8),$(COV_GROUP_NAMES)).b$(b)/Vtb.mk))))
-
 # MODELS
 $(foreach m,$(COV_MODELS),$(eval COV_TOP_$(m) := $(firstword $(subst -, ,$(basename $(m))))) \
   $(eval COV_GROUP_$(m) := $(word 2,$(subst -, ,$(basename $(m))))))
 
-# Verilation and the C++ compile are separate steps, so the compile jobs of
-# every model share this make's job slots.
-$(COV_DIR)/obj/%/Vtb.mk: $(COV_SOURCES) dv/coverage/coverage.mk
-	@mkdir -p $(COV_DIR)/log $(@D)
-	@echo "coverage: verilating $*"
-	@start=$$(date +%s); \
-	$(VERILATOR) $(COV_VFLAGS) --top-module $(COV_TOP_$*) \
-	  $(call COV_FILES_$(COV_TOP_$*),$(patsubst .b%,%,$(suffix $*)),$(COV_GROUP_$*)) \
-	  -Mdir $(@D) > $(COV_DIR)/log/verilate.$*.log 2>&1 \
-	  || { cat $(COV_DIR)/log/verilate.$*.log; echo "coverage: $* does not verilate"; exit 1; }; \
-	echo "coverage: $* verilated in $$(( $$(date +%s) - start ))s"
+# A model is verilated again when its sources or its own command line
+# change, and compiled again when the compiler options change, not on
+# every edit of this file.
+cov_verilate = $(VERILATOR) $(COV_VFLAGS) --top-module $(COV_TOP_$(1)) \
+  $(call COV_FILES_$(COV_TOP_$(1)),$(patsubst .b%,%,$(suffix $(1))),$(COV_GROUP_$(1)))
+cov_compile = OPT_FAST=$(COV_OPT) OPT_SLOW=$(COV_OPT_SLOW) OPT_GLOBAL=$(COV_OPT)
 
-$(COV_DIR)/obj/%/Vtb: $(COV_DIR)/obj/%/Vtb.mk
+$(COV_DIR)/obj/%/command: FORCE
+	@mkdir -p $(@D)
+	@printf '%s\n' '$(call cov_verilate,$*)' > $@.new
+	@if cmp -s $@.new $@; then rm $@.new; else mv $@.new $@; fi
+
+$(COV_DIR)/obj/%/options: FORCE
+	@mkdir -p $(@D)
+	@printf '%s\n' '$(cov_compile)' > $@.new
+	@if cmp -s $@.new $@; then rm $@.new; else mv $@.new $@; fi
+
+# Models are verilated one at a time, and each compile overlaps the next
+# verilation. COV_LOCK can name a lock file that other builds on the same
+# machine take too.
+cov_previous :=
+$(foreach m,$(COV_MODELS),$(if $(cov_previous),$(eval \
+  $(COV_DIR)/obj/$(m)/Vtb.mk: | $(COV_DIR)/obj/$(cov_previous)/Vtb.mk))$(eval cov_previous := $(m)))
+
+.PRECIOUS: $(COV_DIR)/obj/%/command $(COV_DIR)/obj/%/options $(COV_DIR)/obj/%/Vtb.mk
+cov_time = $(PYTHON) scripts/coverage.py time --out $(COV_DIR)/log/$(1).time
+
+$(COV_DIR)/obj/%/Vtb.mk: $(COV_SOURCES) $(COV_DIR)/obj/%/command
+	@mkdir -p $(COV_DIR)/log
+	@echo "coverage: verilating $*"
+	@$(call cov_time,verilate.$*) $(if $(COV_LOCK),flock $(COV_LOCK)) \
+	  $(call cov_verilate,$*) -Mdir $(@D) > $(COV_DIR)/log/verilate.$*.log 2>&1 \
+	  || { cat $(COV_DIR)/log/verilate.$*.log; echo "coverage: $* does not verilate"; exit 1; }
+	@echo "coverage: $* verilated, $$(cat $(COV_DIR)/log/verilate.$*.time)"
+
+# Verilation and the C++ compile are separate steps, so the compile jobs of
+# every model share this make's job slots. The __Slow files hold code that
+# runs once at the start, so they are compiled at COV_OPT_SLOW.
+$(COV_DIR)/obj/%/Vtb: $(COV_DIR)/obj/%/Vtb.mk $(COV_DIR)/obj/%/options
 	@echo "coverage: compiling $*"
-	@start=$$(date +%s); \
-	$(MAKE) --no-print-directory -C $(@D) -f Vtb.mk Vtb \
-	  OPT_FAST=$(COV_OPT) OPT_SLOW=$(COV_OPT) OPT_GLOBAL=$(COV_OPT) \
+	@$(call cov_time,compile.$*) $(MAKE) --no-print-directory -C $(@D) -f Vtb.mk Vtb $(cov_compile) \
 	  > $(COV_DIR)/log/compile.$*.log 2>&1 \
-	  || { tail -n 40 $(COV_DIR)/log/compile.$*.log; echo "coverage: $* does not compile"; exit 1; }; \
-	echo "coverage: $* compiled in $$(( $$(date +%s) - start ))s"
+	  || { tail -n 40 $(COV_DIR)/log/compile.$*.log; echo "coverage: $* does not compile"; exit 1; }
+	@echo "coverage: $* compiled, $$(cat $(COV_DIR)/log/compile.$*.time)"
+
+FORCE:
