@@ -116,9 +116,12 @@ def command_run(args):
     groups = read_groups(args.groups, os.path.dirname(args.list) or ".")
     runs = read_list(args.list, builds)
     for run in runs:
-        if run["name"] not in groups:
+        if not args.groups.strip():
+            run["model"] = "tb_top"
+        elif run["name"] in groups:
+            run["model"] = f"tb_top-{groups[run['name']]}"
+        else:
             sys.exit(f"coverage: {run['name']} is in no group of the dispatch")
-        run["model"] = f"tb_top-{groups[run['name']]}"
     units = read_units(args.units, builds)
     for run in units:
         run["model"] = run["top"]
@@ -420,7 +423,7 @@ def main():
     run.add_argument("--list", required=True, help="regression list, TEST BUILD SEED [PLUSARGS]")
     run.add_argument("--units", default="", help="unit runs, NAME:TOP:BUILD[:PLUSARGS,...]")
     run.add_argument("--groups", default="", help="test groups of tb_top, NAME:DISPATCH,... "
-                     "with the dispatch files beside the list")
+                     "with the dispatch files beside the list; none for one model of every test")
     run.add_argument("--known", help="known-failure list")
     run.add_argument("--builds", default="0 1")
     run.add_argument("--python", default="python3", help="interpreter for the tests' NumPy checks")

@@ -13,20 +13,19 @@ VERILATOR_COVERAGE ?= verilator_coverage
 PYTHON ?= python3
 COV_LOCK ?=
 
-# One model per testbench and build, shared by all of its runs. The top
-# testbench is split into groups of tests, each with the dispatch files
-# it takes its tests from, because one model of the whole library needs
-# over 20 GB in Verilator's scheduling stage.
-COV_GROUPS ?= core:tb_tests.svh,tb_tests_eng.svh,tb_tests_safety.svh,test_service.svh mem_clk:tb_tests_mem.svh,tb_tests_clk.svh \
-  lbist_post:tb_tests_lbist.svh,tb_tests_post.svh sched:tb_tests_sched.svh
+# One model per testbench and build, shared by all of its runs. COV_GROUPS
+# can split the top testbench into groups of tests, each named with the
+# dispatch files it takes its tests from (NAME:FILE,FILE), for a machine
+# short of memory. One model of the whole library peaks below 1 GB.
+COV_GROUPS ?=
 COV_GROUP_NAMES := $(foreach g,$(COV_GROUPS),$(firstword $(subst :, ,$(g))))
-COV_MODELS := $(foreach g,$(COV_GROUP_NAMES),$(foreach b,$(COV_BUILDS),tb_top-$(g).b$(b))) \
-  $(foreach b,$(COV_BUILDS),tb_lbist.b$(b) tb_mbist.b$(b))
+COV_MODELS := $(if $(COV_GROUP_NAMES),$(foreach g,$(COV_GROUP_NAMES),$(foreach b,$(COV_BUILDS),tb_top-$(g).b$(b))), \
+  $(foreach b,$(COV_BUILDS),tb_top.b$(b))) $(foreach b,$(COV_BUILDS),tb_lbist.b$(b) tb_mbist.b$(b))
 COV_BINARIES := $(foreach m,$(COV_MODELS),$(COV_DIR)/obj/$(m)/Vtb)
 COV_SOURCES := $(shell find rtl dv -type f -name '*.*v*' -o -type f -name '*.f' 2>/dev/null)
 
 COV_FILES_tb_top = -f rtl/mb_large.f -f dv/tb/tb.f -f dv/checkers/checkers.f \
-  +define+MB_TB_BUILD=$(1) +define+MB_TB_GROUP +define+MB_TB_GROUP_$(2)
+  +define+MB_TB_BUILD=$(1) $(if $(2),+define+MB_TB_GROUP +define+MB_TB_GROUP_$(2))
 COV_FILES_tb_lbist = -f dv/unit/lbist/files.f -GBUILD=$(1)
 COV_FILES_tb_mbist = -f dv/unit/mbist/files.f -GBUILD=$(1)
 
