@@ -19,9 +19,7 @@ TOP_SIM = $(call sim_cmd,-f $(RTL_LIST) -f $(TB_LIST),tb_top) +PYTHON=$(PYTHON_R
 
 .PHONY: check lint elab test unit budget mutants mutants-equiv synth gate pnr pnr-top golden fault-coverage clean
 
-# Coverage is run apart (make coverage) until it passes in full: see the
-# README's known issues.
-check: lint elab test unit budget formal formal-sim mutants
+check: lint elab test unit budget formal formal-sim mutants coverage
 
 # LINT
 lint:
