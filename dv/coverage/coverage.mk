@@ -1,4 +1,5 @@
 COV_DIR ?= $(BUILD)/coverage
+COV_MODEL_LOG = $(COV_DIR)/model_log
 COV_TESTS ?= dv/tests/list.txt
 COV_KNOWN_FAIL ?= dv/tests/known_fail.txt
 COV_EXCLUDE ?= dv/coverage/exclusions.txt
@@ -86,24 +87,25 @@ $(foreach m,$(COV_MODELS),$(if $(cov_previous),$(eval \
   $(COV_DIR)/obj/$(m)/Vtb.mk: | $(COV_DIR)/obj/$(cov_previous)/Vtb.mk))$(eval cov_previous := $(m)))
 
 .PRECIOUS: $(COV_DIR)/obj/%/command $(COV_DIR)/obj/%/options $(COV_DIR)/obj/%/Vtb.mk
-cov_time = $(PYTHON) scripts/coverage.py time --out $(COV_DIR)/log/$(1).time
+cov_time = $(PYTHON) scripts/coverage.py time --out $(COV_MODEL_LOG)/$(1).time
 
 $(COV_DIR)/obj/%/Vtb.mk: $(COV_SOURCES) $(COV_DIR)/obj/%/command
-	@mkdir -p $(COV_DIR)/log
+	@mkdir -p $(COV_MODEL_LOG)
 	@echo "coverage: verilating $*"
 	@$(call cov_time,verilate.$*) $(if $(COV_LOCK),flock $(COV_LOCK)) \
-	  $(call cov_verilate,$*) -Mdir $(@D) > $(COV_DIR)/log/verilate.$*.log 2>&1 \
-	  || { cat $(COV_DIR)/log/verilate.$*.log; echo "coverage: $* does not verilate"; exit 1; }
-	@echo "coverage: $* verilated, $$(cat $(COV_DIR)/log/verilate.$*.time)"
+	  $(call cov_verilate,$*) -Mdir $(@D) > $(COV_MODEL_LOG)/verilate.$*.log 2>&1 \
+	  || { cat $(COV_MODEL_LOG)/verilate.$*.log; echo "coverage: $* does not verilate"; exit 1; }
+	@echo "coverage: $* verilated, $$(cat $(COV_MODEL_LOG)/verilate.$*.time)"
 
 # Verilation and the C++ compile are separate steps, so the compile jobs of
 # every model share this make's job slots. The __Slow files hold code that
 # runs once at the start, so they are compiled at COV_OPT_SLOW.
 $(COV_DIR)/obj/%/Vtb: $(COV_DIR)/obj/%/Vtb.mk $(COV_DIR)/obj/%/options
+	@mkdir -p $(COV_MODEL_LOG)
 	@echo "coverage: compiling $*"
 	@$(call cov_time,compile.$*) $(MAKE) --no-print-directory -C $(@D) -f Vtb.mk Vtb $(cov_compile) \
-	  > $(COV_DIR)/log/compile.$*.log 2>&1 \
-	  || { tail -n 40 $(COV_DIR)/log/compile.$*.log; echo "coverage: $* does not compile"; exit 1; }
-	@echo "coverage: $* compiled, $$(cat $(COV_DIR)/log/compile.$*.time)"
+	  > $(COV_MODEL_LOG)/compile.$*.log 2>&1 \
+	  || { tail -n 40 $(COV_MODEL_LOG)/compile.$*.log; echo "coverage: $* does not compile"; exit 1; }
+	@echo "coverage: $* compiled, $$(cat $(COV_MODEL_LOG)/compile.$*.time)"
 
 FORCE:
