@@ -212,10 +212,12 @@ def read_points(path):
     user = collections.OrderedDict()
     groups = collections.OrderedDict()
     with open(path, encoding="latin-1") as handle:
-        for text in handle:
+        for number, text in enumerate(handle, 1):
             match = RECORD.match(text.rstrip("\n"))
             if not match:
-                continue
+                if text.startswith("#") or not text.strip():
+                    continue
+                sys.exit(f"coverage: {path}:{number}: cannot read the record: {text.strip()[:80]}")
             fields = dict(FIELD.findall("\x01" + match.group(1).lstrip("\x01")))
             count = int(match.group(2))
             kind = fields.get("t", "")
