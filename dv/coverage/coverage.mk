@@ -8,6 +8,10 @@ COV_JOBS ?= $(shell nproc)
 COV_BUILDS ?= 0 1
 COV_OPT ?= -O1
 COV_OPT_SLOW ?= -O0
+# The logic unit testbench of the large build is 213 MB of C++ and runs for
+# seconds. At -O0 its compile took 499 s of CPU instead of 1,463 s, and its
+# five runs 160 s instead of 14 s.
+COV_OPT_tb_lbist.b0 ?= -O0
 COV_RAND_RESET ?= 2
 VERILATOR ?= verilator
 VERILATOR_COVERAGE ?= verilator_coverage
@@ -67,7 +71,7 @@ $(foreach m,$(COV_MODELS),$(eval COV_TOP_$(m) := $(firstword $(subst -, ,$(basen
 # every edit of this file.
 cov_verilate = $(VERILATOR) $(COV_VFLAGS) --top-module $(COV_TOP_$(1)) \
   $(call COV_FILES_$(COV_TOP_$(1)),$(patsubst .b%,%,$(suffix $(1))),$(COV_GROUP_$(1)))
-cov_compile = OPT_FAST=$(COV_OPT) OPT_SLOW=$(COV_OPT_SLOW) OPT_GLOBAL=$(COV_OPT)
+cov_compile = OPT_FAST=$(or $(COV_OPT_$(1)),$(COV_OPT)) OPT_SLOW=$(COV_OPT_SLOW) OPT_GLOBAL=$(COV_OPT)
 
 $(COV_DIR)/obj/%/command: FORCE
 	@mkdir -p $(@D)
@@ -76,7 +80,7 @@ $(COV_DIR)/obj/%/command: FORCE
 
 $(COV_DIR)/obj/%/options: FORCE
 	@mkdir -p $(@D)
-	@printf '%s\n' '$(cov_compile)' > $@.new
+	@printf '%s\n' '$(call cov_compile,$*)' > $@.new
 	@if cmp -s $@.new $@; then rm $@.new; else mv $@.new $@; fi
 
 # Models are verilated one at a time, and each compile overlaps the next
@@ -103,7 +107,7 @@ $(COV_DIR)/obj/%/Vtb.mk: $(COV_SOURCES) $(COV_DIR)/obj/%/command
 $(COV_DIR)/obj/%/Vtb: $(COV_DIR)/obj/%/Vtb.mk $(COV_DIR)/obj/%/options
 	@mkdir -p $(COV_MODEL_LOG)
 	@echo "coverage: compiling $*"
-	@$(call cov_time,compile.$*) $(MAKE) --no-print-directory -C $(@D) -f Vtb.mk Vtb $(cov_compile) \
+	@$(call cov_time,compile.$*) $(MAKE) --no-print-directory -C $(@D) -f Vtb.mk Vtb $(call cov_compile,$*) \
 	  > $(COV_MODEL_LOG)/compile.$*.log 2>&1 \
 	  || { tail -n 40 $(COV_MODEL_LOG)/compile.$*.log; echo "coverage: $* does not compile"; exit 1; }
 	@echo "coverage: $* compiled, $$(cat $(COV_MODEL_LOG)/compile.$*.time)"
