@@ -19,40 +19,96 @@ cover point of the test plan was never hit.
 How we build and run
 ~~~~~~~~~~~~~~~~~~~~
 
-The unit testbenches (``tb_lbist`` and ``tb_mbist``) get one model per
-build. ``tb_top`` gets one model per build and group of tests, because
-Verilator needs over 20 GB for the whole test library in one model, most
-of it in its scheduling stage. The groups are ``core`` (the control-path,
-supply, image and coverage tests), ``mem_clk``, ``lbist_post`` and
-``sched`` (the engine-owner and scheduler-rule tests), named by their
-dispatch files in ``COV_GROUPS``. Each group peaks at about
-7.5 GB. A model is shared by all runs of its group and build. The test is
-chosen by ``+TEST`` and the scan chains by ``+CHAIN_LEN`` and
-``+PLAIN_CHAINS``, so no run needs a model of its own.
+Every testbench (``tb_top``, ``tb_lbist`` and ``tb_mbist``) gets one
+model per build, shared by all of its runs. The test is chosen by
+``+TEST`` and the scan chains by ``+CHAIN_LEN`` and ``+PLAIN_CHAINS``,
+so no run needs a model of its own. ``make check`` runs ``make coverage``
+after its other steps.
 
-- Verilation and the C++ compile are separate make steps under one make
-  with ``nproc`` job slots, so the builds' models are built side by side
-  and their compile jobs share the slots. The groups of one build are
-  verilated one after the other to bound the memory.
+- Models are verilated one at a time, and the C++ compile of each model
+  overlaps the next verilation in the job slots of one make.
+  ``COV_LOCK`` can name a lock file that other builds on the same machine
+  take too.
+- A model is verilated again only when a source or its Verilator command
+  changes, and compiled again only when the compiler options change. The
+  command and the options are kept in stamp files beside the model.
 - Verilator splits its output into files of about 4,000 statements.
   Each test is a fork branch of the dispatch, which Verilator turns into a
   function of its own, so no single function dominates the compile.
 - Verilator's search for duplicate logic in its gate stage is off
   (``-fno-dedup``). On the logic tests alone it took 945 s of a 1,139 s
-  verilation and merged nothing. Without it that verilation takes 47 s.
+  verilation and merged nothing.
 - The C++ is compiled at ``-O1`` (``COV_OPT``), which measured fastest
-  overall (see below).
-- Runs go ``nproc`` at a time, the longest first by the times of the
-  previous run. Each starts from a random state
+  overall (see below). The ``__Slow`` files hold code that runs once at
+  start-up, and they are compiled at ``-O0`` (``COV_OPT_SLOW``).
+  ``COV_OPT_<model>`` sets the level of one model, and ``tb_lbist.b0`` is
+  compiled at ``-O0``.
+- Runs go ``nproc`` at a time (``COV_JOBS``), the longest first by the
+  CPU times of the previous run. Each starts from a random state
   (``--x-initial unique`` with ``+verilator+rand+reset+2``), seeded by
   the seed of its list line.
 - The testbench's own code carries no counters
   (``dv/coverage/coverage.vlt``). The checkers keep their cover
   properties.
+- Every step records its wall time, CPU time and peak memory from the
+  resource usage of its own process. The figures of a model's
+  verilation and compile go to ``model_log/*.time`` in the coverage
+  folder, and those of a run to the end of its log and to ``times.txt``.
+
+``COV_GROUPS`` can still split ``tb_top`` into groups of tests, each
+named with the dispatch files it takes its tests from, for a machine with
+little memory. The groups were needed while a model of the whole library
+took over 20 GB to verilate (see below).
 
 A line counts once however many instances or blocks cover it, and a
 branch is one arm of an ``if``, ``case`` or ``?:``, with the instances of
 a module folded together. Coverage data of a failed run is dropped.
+
+Where the run time went
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The long runs took 11 to 35 times as much CPU time in Verilator as in the
+four-state simulator, and their cost followed the simulated time rather
+than the clock cycles. ``post_full_clock`` runs most of its POST on the
+16 MHz oscillator. It took 955 s of CPU for 179,081 ``clk`` cycles
+(11 ms), while ``clk_pll`` and the four monitored clock sources kept
+running at up to 200 MHz. Every toggle is a time step, and in every time
+step Verilator evaluates its triggers and resumes the processes waiting
+on them.
+
+We sampled the stack of that run 30 times with gdb. In 25 samples it was
+evaluating, queueing or resuming triggers, in three it was in the delay
+queue of the clock generators, and in two it was in design logic. The
+model had 1,441 trigger schedulers, and 1,417 of them came from one line
+of the APB master, ``wait (completed == ticket)``. Verilator inlines
+``transfer`` into each of its call sites, and a level wait on a local
+variable becomes a trigger of its own at each site. The APB master now
+waits on the counter (``while (completed != ticket) @(completed)``),
+which gives one trigger for all sites and the same order of events in
+both simulators. No test, check or counter changed.
+
+With the change ``post_full_clock`` took 82 s of CPU instead of 955 s,
+and all 186 runs of both builds took 1,070 s together. The figures of
+the longest runs are in the tables below.
+
+The same change took the scheduling stage of the verilation from most of
+its time and memory to little. The ``lbist_post`` group of the large
+build verilated in 29 s of CPU and 0.3 GB instead of 93 s and 6.0 GB, and
+the whole library of the large build now verilates in 81 s and 0.7 GB. We
+therefore build one ``tb_top`` model per build instead of three groups,
+so the design and the checkers are compiled once per build.
+
+Other suspects were checked and left alone:
+
+- ``--x-assign unique`` costs nothing while the model runs, because the
+  RTL assigns no X. ``--x-initial unique`` only sets the start state.
+- The ``--timing`` coroutines of the clock generators took three
+  samples of 30. They are the stimulus itself and stay.
+- Coverage counters are plain increments in the evaluated code, and no
+  sample fell in them.
+- The rail sorter ``mb_sup_sort16`` is circular logic to Verilator
+  (``UNOPTFLAT``), so its network can be settled more than once per
+  step. Only one sample of 30 fell in combinational logic of any kind.
 
 Exclusions
 ~~~~~~~~~~
@@ -102,58 +158,161 @@ named but does not fail the run.
 Figures
 ~~~~~~~
 
-All times below were taken on the 8-core build machine while it was
-shared with seven other users (load average 20 to 31), so wall times are
-three to nine times the CPU times. CPU times compare better.
+We measured every step of ``make coverage`` of both builds with
+``COV_JOBS=6`` on the 8-core build machine, which was shared with other
+users at the time. Wall times therefore stretch with the load average, and
+the CPU times compare better. The verilation of ``tb_top.b0`` and
+``tb_mbist.b0`` includes a wait for the lock that another build held. The
+models come from one full run, except the ``-O0`` compile of
+``tb_lbist.b0``, which we measured alone on four jobs. The runs come from
+the last full run, which reused those models.
 
 .. list-table::
    :header-rows: 1
-   :widths: 46 18 18 18
+   :widths: 34 14 14 14 12
 
    * - Step
-     - Wall
      - CPU
+     - Wall
      - Peak memory
-   * - Old flow: one model of the large build, gate stage with its
-       search for duplicates, ``-O0``
-     - over 61 min, stopped in verilation
-     - over 19 min
-     - 1.1 GB
-   * - Logic tests alone, verilation with the search for duplicates
-     - 1,141 s
-     - 210 s
-     - 2.7 GB
-   * - Logic tests alone, verilation without it
-     - 47 s
-     - 35 s
-     - 2.7 GB
-   * - Whole library in one model, verilation without it
-     - stopped at 19 GB and growing
+     - Load average
+   * - Verilation, ``tb_top.b0``
+     - 81 s
+     - 502 s
+     - 0.7 GB
+     - 51
+   * - Verilation, ``tb_top.b1``
+     - 67 s
+     - 175 s
+     - 0.6 GB
+     - 25
+   * - Verilation, ``tb_lbist.b0``
+     - 79 s
+     - 298 s
+     - 1.4 GB
+     - 21
+   * - Verilation, ``tb_lbist.b1``
+     - 6 s
+     - 21 s
+     - 0.1 GB
+     - 23
+   * - Verilation, ``tb_mbist.b0``
+     - 3 s
+     - 129 s
+     - under 0.1 GB
+     - 22
+   * - Verilation, ``tb_mbist.b1``
+     - 2 s
+     - 6 s
+     - under 0.1 GB
+     - 23
+   * - Compile, ``tb_top.b0`` (273 files)
+     - 1,794 s
+     - 2,396 s
+     - 0.9 GB
+     - 15
+   * - Compile, ``tb_top.b1``
+     - 1,484 s
+     - 2,232 s
+     - 0.8 GB
+     - 15
+   * - Compile, ``tb_lbist.b0`` (153 files), ``-O1``
+     - 1,463 s
+     - 1,875 s
+     - 0.4 GB
+     - 16
+   * - Compile, ``tb_lbist.b0``, ``-O0``
+     - 499 s
+     - 151 s
+     - 0.3 GB
+     - 11
+   * - Compile, ``tb_lbist.b1``
+     - 145 s
+     - 365 s
+     - 0.3 GB
+     - 22
+   * - Compile, ``tb_mbist.b0``
+     - 104 s
+     - 273 s
+     - 0.3 GB
+     - 16
+   * - Compile, ``tb_mbist.b1``
+     - 77 s
+     - 181 s
+     - 0.3 GB
+     - 23
+   * - Runs of build 0 (107, unit runs included)
+     - 838 s
      -
-     - over 19 GB
-   * - ``tb_top-core.b1``, verilation
-     - 205 s
+     - 41 MB
      -
-     - 7.5 GB
-   * - ``tb_top-lbist_post.b1``, verilation
-     - 176 s
-     - 64 s
-     - 4.5 GB
-   * - ``tb_top-core.b1``, C++ compile (205 files, 32 MB)
-     - 753 s
-     - 985 s
+   * - Runs of build 1 (79)
+     - 233 s
      -
-   * - ``tb_top-mem_clk.b1``, C++ compile
-     - 259 s
+     - 27 MB
+     -
+   * - All 186 runs on 6 jobs
+     - 1,070 s
+     - 236 s
+     - 41 MB
+     - 4 to 12
+   * - Merge and report
+     - 8 s
+     - 8 s
+     -
+     - 6
+   * - Sum of ``make coverage`` with ``tb_lbist.b0`` at ``-O0``
+     - 5,419 s
+     -
+     -
+     -
+
+The compile takes most of the CPU time. The logic unit testbench of the
+large build was as costly to compile as a whole top model (213 MB of C++
+against 88 MB), while its five runs took 14 s together. At ``-O0`` its
+compile takes a third of the time and its runs 160 s, which saves about
+800 s of CPU, so that model alone is compiled at ``-O0``.
+
+The longest runs, by CPU time:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Run
+     - Before
+     - After
+     - Four-state simulator
+   * - ``lbist_post``, build 0, seed 2, 200-flop chains
+     - 978 s
+     - 155 s
+     - 53 s
+   * - ``tb_lbist``, build 0, ``reset_l16``
+     - 13 s at ``-O1``
+     - 145 s at ``-O0``
+     -
+   * - ``post_full_clock``, build 0, seed 1
      - 955 s
+     - 82 s
+     - 28 s
+   * - ``post_full_pass``, build 0, seed 1
+     - 397 s
+     - 40 s
+     - 37 s
+   * - ``lbist_post``, build 1, seed 2
      -
+     - 38 s
+     -
+
+The figures of the four-state simulator include its compile of the
+testbench. Every other run takes under 30 s.
 
 We compared optimization levels on ``tb_mbist`` of the small build
 (``COV_OPT``). ``-O1`` is the fastest overall for a single run, and the
 margin grows with every further run of the same model. On one 650 kB file
 of ``tb_top`` the compile took 12 s of CPU at ``-O0`` and 22 s at
-``-O1``, so a ``tb_top`` model costs roughly ten CPU minutes more at
-``-O1`` and gains it back within a few of its runs.
+``-O1``. A ``tb_top`` model therefore costs more to compile at ``-O1``,
+and gains it back over the runs of its build.
 
 .. list-table::
    :header-rows: 1
@@ -176,16 +335,53 @@ of ``tb_top`` the compile took 12 s of CPU at ``-O0`` and 22 s at
      - 4.1 s
      - 105 s
 
-Results so far
-~~~~~~~~~~~~~~
+Time of the check target
+~~~~~~~~~~~~~~~~~~~~~~~~
 
-The figures below are intermediate. They cover the passing top-level runs
-of the small build (``tb_top``, build 1, all three groups), the ``core``
-and ``mem_clk`` groups of the large build, the unit runs of ``tb_mbist``
-in both builds and of ``tb_lbist`` in the small build, all started from
-zeros (``COV_RAND_RESET=0``). The large build's ``lbist_post`` model and
-its ``tb_lbist`` model could not be compiled in the time the shared
-machine gave.
+``make check`` runs ``make coverage`` after ``lint``, ``elab``, ``test``,
+``unit``, ``budget``, ``formal``, ``formal-sim`` and ``mutants``, which
+took 11 minutes in CI. We estimate ``make coverage`` on a clean clone from
+the CPU times above. The verilations run one after another and the
+compiles fill the job slots behind them, so the models take about the
+first verilation plus the remaining CPU time shared over the cores. The
+runs take their CPU time over the cores, but no less than the longest run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Step
+     - 8 cores
+     - 4 cores
+   * - Models
+     - 11 min
+     - 20 min
+   * - Runs
+     - 3 min
+     - 5 min
+   * - Merge and report
+     - under 1 min
+     - under 1 min
+   * - ``make coverage``
+     - 14 min
+     - 25 min
+   * - ``make check``
+     - about 25 min
+     - about 36 min
+
+On 8 cores the check target stays inside half an hour with every run of
+``dv/tests/list.txt`` in it, so we keep no nightly list. On a 4-core
+machine the compile of the models is what would have to shrink. No run
+is longer than 3 minutes, and moving the three longest to a nightly list
+would save under 2 minutes there.
+
+Results
+~~~~~~~
+
+One full ``make coverage`` of both builds, with the whole list and the
+unit runs started from a random state, gave the figures below. All 186
+runs passed, and no known failure was listed. One exclusion matched
+3 points.
 
 .. list-table::
    :header-rows: 1
@@ -195,32 +391,27 @@ machine gave.
      - Lines
      - Branches
      - Test-plan bins hit
-   * - Build 0 (``core``, ``mem_clk``, ``tb_mbist``)
-     - 1,566/1,712, 91.5 %
-     - 1,165/1,280, 91.0 %
+   * - Build 0 (107 runs)
+     - 1,707/1,795, 95.1 %
+     - 1,263/1,325, 95.3 %
      -
-   * - Build 1
-     - 1,478/1,613, 91.6 %
-     - 1,085/1,177, 92.2 %
+   * - Build 1 (79 runs)
+     - 1,570/1,696, 92.6 %
+     - 1,130/1,218, 92.8 %
      -
    * - Merged
-     - 1,618/1,712, 94.5 %
-     - 1,220/1,280, 95.3 %
-     - 37/38
+     - 1,711/1,795, 95.3 %
+     - 1,271/1,325, 95.9 %
+     - 38/38
 
-The one bin never hit in these runs was ``cg_w1c.cp_gap.same_cycle``, a
-W1C in the cycle of the event itself. Neither the covergroup nor
-``flt_w1c`` was off by one cycle. The test's first sweep step writes the
-clear in the cycle of the first BUSY event of the run, and both
-simulators show the W1C strobe and the event at the same edge, where the
-register keeps the bit as ``doc/regs_flt.rst`` requires. The covergroup
-skipped every W1C of a source that had no earlier event, this one
-included. It now counts a W1C in the event cycle without an earlier
-event, and ``flt_w1c`` hits the bin. The largest regions still missed
-are the rail sorter ``mb_sup_sort16`` (29.7 % of lines in both builds),
-the pattern-source tables of ``mb_pm`` (67.2 %, its golden read-back
-paths), the diagnostic and continue paths of ``mb_lbist`` and a few
-branches of the scheduler ``mb_rts`` (88.3 % of branches).
+All 11 cover properties of the checkers were hit. The largest regions
+still missed are the rail sorter ``mb_sup_sort16`` (29.7 % of lines and
+33.3 % of branches), the pattern-source tables of ``mb_pm`` (74.3 % of
+lines, its golden read-back paths) and a few branches of the scheduler
+``mb_rts`` (90.7 % of branches).
+
+Testbench changes for Verilator
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 From a random initial state (``COV_RAND_RESET=2``) three checkers used
 to fire at the first clock edges on some seeds:
@@ -253,9 +444,9 @@ this in the testbench and the checkers, not in the RTL:
 With both changes no checker fires in seeds 1 to 6 of ``smoke`` and
 ``xstart`` on the ``core`` model of build 1 started from random values.
 
-When the figures above were taken, four tests that pass in the
-four-state simulator failed in Verilator, so their data is not counted.
-Each came from the testbench, and each now passes in both simulators:
+Four tests that pass in the four-state simulator used to fail in
+Verilator. Each came from the testbench, and each now passes in both
+simulators:
 
 - ``rts_supply`` read word 0 of a filled memory as zero. Verilator runs
   every ``always @(var)`` block once at time zero, so the macro-command
@@ -273,14 +464,10 @@ Each came from the testbench, and each now passes in both simulators:
   Verilator kept the forced value until the responder next assigned it.
   The responder now ORs a forced setting of its own into its port.
 
-In the small build the 26 runs of ``core`` took 298 s on 8 jobs (856 s
-in sum), the 22 runs of ``mem_clk`` 579 s (3,414 s in sum) and the 21
-runs of ``lbist_post`` 610 s (2,544 s in sum, the longest ``lbist_post``
-on 200-flop chains at 604 s). The 35 runs of ``core`` in the large build
-took 90 s (311 s in sum) once the machine was quieter, when
-``tb_top-mem_clk.b0`` verilated in 136 s and compiled in 293 s. Each
-compile ends on one large file of static initialization that takes
-several minutes alone at ``-O1``.
+The logic unit testbench also checked the half-chain clocks during
+capture before its reset had reached the design, and stopped at 5 ns
+from a random start. Its monitor now starts when the reset reaches the
+design, and its runs pass in both builds.
 
 Fault coverage of the reference circuit
 ---------------------------------------
