@@ -4,9 +4,8 @@
 // The flag is set before the test's first timing control.
 `define TB_TEST(test) begin if (name == `"test`") begin found = 1'b1; test_``test(); end end
 
-// A coverage model holds one group of tests (+define+MB_TB_GROUP with one
-// of the MB_TB_GROUP_* defines), because Verilator needs more memory for
-// the whole library in one model than the build machine has. Without a
+// A coverage model can hold one group of tests (+define+MB_TB_GROUP with one
+// of the MB_TB_GROUP_* defines) on a machine short of memory. Without a
 // group every test is present.
 `ifndef MB_TB_GROUP
 `define MB_TB_GROUP_core
