@@ -262,7 +262,7 @@ def read_exclusions(path):
                 sys.exit(f"{path}:{number}: line or line range missing in {parts[0]}")
             rules.append({"source": source, "first": int(first), "last": int(last or first),
                           "kind": parts[1], "reason": parts[2], "where": f"{path}:{number}",
-                          "used": 0})
+                          "used": 0, "reached": []})
     return rules
 
 
@@ -279,8 +279,8 @@ def excluded(key, rules):
         if (rule["source"] == source and rule["first"] <= line <= rule["last"]
                 and rule["kind"] in (kind, "any")):
             rule["used"] += 1
-            return True
-    return False
+            return rule
+    return None
 
 
 def percent(hit, total):
@@ -293,7 +293,10 @@ def tally(points, rules):
     misses = []
     for key in sorted(points):
         source, line, _, kind, comment = key
-        if excluded(key, rules):
+        rule = excluded(key, rules)
+        if rule:
+            if points[key] > 0:
+                rule["reached"].append(f"{source}:{line} {kind}")
             continue
         unit = source.rsplit("/", 1)[-1].rsplit(".", 1)[0]
         counts = units.setdefault(unit, {"line": [0, 0], "branch": [0, 0]})
@@ -402,6 +405,10 @@ def command_report(args):
     for rule in rules:
         if not rule["used"]:
             print(f"coverage: {rule['where']} matches no coverage point")
+            failed = True
+        if rule["reached"]:
+            print(f"coverage: {rule['where']} excludes points that a run reached: "
+                  f"{', '.join(rule['reached'][:4])}")
             failed = True
     line_pct = percent(*total["line"])
     branch_pct = percent(*total["branch"])
