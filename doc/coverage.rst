@@ -116,7 +116,11 @@ Exclusions
 ``dv/coverage/exclusions.txt`` holds one exclusion per line, in the form
 ``FILE:LINE[-LAST] KIND REASON`` with ``KIND`` one of ``line``,
 ``branch`` or ``any``. Each names logic that no test can reach, with the
-reason. Where a figure is short we add tests, not exclusions.
+reason: functions that only form parameters at elaboration, and the
+default arms of state registers for codes that no run enters. The report
+fails on an exclusion that matches no point, and on one that covers a
+point some run reached. Where a figure is short we add tests, not
+exclusions.
 
 Cover points
 ~~~~~~~~~~~~
@@ -379,9 +383,12 @@ Results
 ~~~~~~~
 
 One full ``make coverage`` of both builds, with the whole list and the
-unit runs started from a random state, gave the figures below. All 186
-runs passed, and no known failure was listed. One exclusion matched
-3 points.
+unit runs started from a random state, gave the figures below. All 237
+runs passed, and no known failure was listed. The eight exclusions
+matched 70 points. The whole target took 19.6 minutes on the 8-core
+machine while a layout run shared it (load average 8 to 13): 5,678 s of
+CPU, of which the two ``tb_top`` compiles took 3,695 s and the runs
+1,202 s. The longest run took 197 s.
 
 .. list-table::
    :header-rows: 1
@@ -391,24 +398,24 @@ runs passed, and no known failure was listed. One exclusion matched
      - Lines
      - Branches
      - Test-plan bins hit
-   * - Build 0 (107 runs)
-     - 1,707/1,795, 95.1 %
-     - 1,263/1,325, 95.3 %
+   * - Build 0
+     - 1,734/1,743, 99.5 %
+     - 1,271/1,297, 98.0 %
      -
-   * - Build 1 (79 runs)
-     - 1,570/1,696, 92.6 %
-     - 1,130/1,218, 92.8 %
+   * - Build 1
+     - 1,608/1,639, 98.1 %
+     - 1,136/1,192, 95.3 %
      -
    * - Merged
-     - 1,711/1,795, 95.3 %
-     - 1,271/1,325, 95.9 %
+     - 1,738/1,743, 99.7 %
+     - 1,280/1,297, 98.7 %
      - 38/38
 
-All 11 cover properties of the checkers were hit. The largest regions
-still missed are the rail sorter ``mb_sup_sort16`` (29.7 % of lines and
-33.3 % of branches), the pattern-source tables of ``mb_pm`` (74.3 % of
-lines, its golden read-back paths) and a few branches of the scheduler
-``mb_rts`` (90.7 % of branches).
+All 11 cover properties of the checkers were hit. The points still
+missed are single lines and branches spread over the units. The largest
+is a stop in the one reference-clock cycle after a commit at a window
+boundary of the clock monitor (``mb_clk_core``, three points), which no
+port shows.
 
 Testbench changes for Verilator
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
