@@ -984,26 +984,6 @@ records. Each mutant names the test or unit run that must kill it.
 Open items
 ----------
 
-- ``rts_held_ack`` fails. A slice withdrawn while the domain's
-  acknowledge is high keeps ``rts_busy_o`` high until the acknowledge
-  falls, so the release takes the hold time plus 11 cycles (107 cycles
-  for a hold of 96).
-- ``rts_rotation`` and ``rts_short_windows`` fail. The scheduler keeps
-  the rotation on a preempted item, so a domain whose interval never fits
-  a window takes every window and no memory is tested again.
-- ``sup_cause_timeout`` fails in both builds. A monitored conversion
-  timeout raises the supply cause in its event cycle only, so a W1C
-  between passes of a dead channel clears the fatal status and
-  ``err_n_o`` rises while the rail is still unmeasured.
-- ``lbist_seed_sw``, ``lbist_seed_post`` and ``lbist_seed_slice`` fail.
-  A run with a zero seed in a segment it loads is not refused. It isolates
-  its domains, shifts constant zero stimulus and fails fatally on its
-  signature.
-- ``lbist_timeline`` fails in both builds. Its gap checks disagree with
-  the design, while signatures, counts and the exit path are right.
-- ``regs_reset`` and ``regs_walk`` fail in both builds. Every ``RECORD``
-  register of window 6 keeps bits [31:26], which the register table
-  leaves unused, so they must read zero.
 - After a keyed clear in mid-run and a warm reset, the bank rules do not
   say whether ``ABORT.STAGE`` takes the stage that was running or the
   lowest cleared record. The design gives the running stage (MEM), and
@@ -1013,5 +993,10 @@ Open items
   ``post_begin`` falls in the first frozen cycle, and the bank rules do
   not say whether such a start must be recorded and then recovered.
   ``bank_warm_points`` accepts either at that offset.
-- Line and branch coverage has been measured only over the control-path
-  tests.
+- The scheduler's rules do not say whether a slice request may rise in
+  the cycle in which the window is seen closed. ``rts_close_cycle``
+  reports what the design does (it grants and then preempts the slice)
+  and does not judge it.
+- A stop that lands in the logic engine's exit path after its last
+  interval leaves the run's own result, where the logic engine's section
+  says that an abort reports ABORTED. No test judges that window.
