@@ -373,6 +373,10 @@ runs take their CPU time over the cores, but no less than the longest run.
      - about 25 min
      - about 36 min
 
+Measured through ``.ci/run`` on a clean clone of the release commit,
+``make check`` took 26 minutes on the 8-core machine (1,564 s with the
+virtual environment's install), and its coverage runs took 254 s.
+
 On 8 cores the check target stays inside half an hour with every run of
 ``dv/tests/list.txt`` in it, so we keep no nightly list. On a 4-core
 machine the compile of the models is what would have to shrink. No run
