@@ -515,6 +515,7 @@ module tb_lbist #(
   // ENGINE HANDSHAKE
   logic [22:0] last_result;
   int done_cycle;
+  int abort_cycle;
   int cycle = 0;
   always_ff @(posedge clk) cycle <= cycle + 1;
 
@@ -539,6 +540,14 @@ module tb_lbist #(
     last_result = result;
     done_cycle  = cycle;
     @(negedge clk);
+  endtask
+
+  // abort_run(): abort the running engine and wait for its done
+  task automatic abort_run();
+    abort = 1'b1;
+    abort_cycle = cycle;
+    wait_done(200);
+    abort = 1'b0;
   endtask
 
   task automatic expect_result(input logic [2:0] status, input logic [7:0] code,
@@ -646,7 +655,6 @@ module tb_lbist #(
   int rst_pulses[NDOM];
   int req_with_ack[NDOM];  // requests raised while the acknowledge was high
   logic [NDOM-1:0] req_prev;
-  int abort_cycle;
   always_ff @(posedge clk) begin
     req_prev <= iso_req;
     for (int d = 0; d < NDOM; d++) begin
@@ -814,10 +822,7 @@ module tb_lbist #(
     rb_write(6, A_DOM_RST, 32'd31);
     start_run(MB_OWN_SW, 6'd0);
     repeat (150) @(negedge clk);
-    abort = 1'b1;
-    abort_cycle = cycle;
-    wait_done(200);
-    abort = 1'b0;
+    abort_run();
     $display("tb_lbist: abort to done %0d cycles with a 32-cycle domain reset",
              done_cycle - abort_cycle);
     if (done_cycle - abort_cycle > 64)
@@ -832,10 +837,7 @@ module tb_lbist #(
     rb_write(6, A_DOM_RST, 32'd0);
     start_run(MB_OWN_SW, 6'd0);
     repeat (80) @(negedge clk);
-    abort = 1'b1;
-    abort_cycle = cycle;
-    wait_done(200);
-    abort = 1'b0;
+    abort_run();
     if (last_rst_len[0] != 1) fail($sformatf("domain reset %0d cycles", last_rst_len[0]));
 
     // configuration errors
@@ -934,9 +936,7 @@ module tb_lbist #(
     start_run(MB_OWN_SLICE, 6'b000001);
     while (lane_state[7:2] == 6'd0) @(negedge clk);
     repeat (20) @(negedge clk);
-    abort = 1'b1;
-    wait_done(200);
-    abort = 1'b0;
+    abort_run();
     expect_result(MB_ST_ABORTED, MB_CODE_NONE, 8'd0, "slice preempted");
     if (lane_state[9:0] !== {MB_OWN_SLICE, 6'd1, 2'd3})
       fail($sformatf("lane state %h", lane_state[9:0]));
@@ -949,10 +949,7 @@ module tb_lbist #(
     start_run(MB_OWN_SLICE, 6'b000000);
     while (lane_state[7:2] == 6'd0) @(negedge clk);
     while (!(cg_en[1:0] == 2'b11 && !scan_en[0])) @(negedge clk);
-    abort = 1'b1;
-    abort_cycle = cycle;
-    wait_done(200);
-    abort = 1'b0;
+    abort_run();
     expect_result(MB_ST_ABORTED, MB_CODE_NONE, 8'd0, "preempted on capture");
     if (done_cycle - abort_cycle > 64) fail("preemption took too long");
     run_expect(MB_OWN_SLICE, 6'b000001, MB_ST_PASS, MB_CODE_NONE, 8'd0,
@@ -978,10 +975,7 @@ module tb_lbist #(
     start_run(MB_OWN_SW, 6'd0);
     while (!iso_req[0]) @(negedge clk);
     repeat (3) @(negedge clk);
-    abort = 1'b1;
-    abort_cycle = cycle;
-    wait_done(200);
-    abort = 1'b0;
+    abort_run();
     $display("tb_lbist: abort to done %0d cycles for a withdrawn request",
              done_cycle - abort_cycle);
     if (done_cycle - abort_cycle > 7) fail("withdrawal over 8 cycles from abort to busy low");
@@ -996,9 +990,7 @@ module tb_lbist #(
     while (!clamp[0]) @(negedge clk);
     if (rst_pulses[0] != 0) fail("late acknowledge gave a domain reset");
     if (req_with_ack[0] != 0) fail("request raised while the late acknowledge was high");
-    abort = 1'b1;
-    wait_done(200);
-    abort = 1'b0;
+    abort_run();
     if (rst_pulses[0] != 1 || last_rst_len[0] != 1)
       fail($sformatf(
            "%0d resets of %0d cycles after the late acknowledge", rst_pulses[0], last_rst_len[0]));
@@ -1012,10 +1004,7 @@ module tb_lbist #(
     start_run(MB_OWN_SW, 6'd0);
     while (!iso_req[0]) @(negedge clk);
     while (!iso_ack[0]) @(negedge clk);
-    abort = 1'b1;
-    abort_cycle = cycle;
-    wait_done(200);
-    abort = 1'b0;
+    abort_run();
     $display("tb_lbist: abort to done %0d cycles under a held acknowledge",
              done_cycle - abort_cycle);
     if (done_cycle - abort_cycle > 7) fail("held acknowledge kept busy over 8 cycles after abort");
@@ -1025,9 +1014,7 @@ module tb_lbist #(
     while (!clamp[0]) @(negedge clk);
     if (req_with_ack[0] != 0) fail("request raised while the held acknowledge was high");
     if (rst_pulses[0] != 0) fail("held acknowledge gave a domain reset");
-    abort = 1'b1;
-    wait_done(200);
-    abort = 1'b0;
+    abort_run();
     if (rst_pulses[0] != 1) fail("no reset after the run that followed the held acknowledge");
 
     // a run that meets an acknowledge held past its isolation timeout fails
@@ -1038,9 +1025,7 @@ module tb_lbist #(
     start_run(MB_OWN_SW, 6'd0);
     while (!iso_req[0]) @(negedge clk);
     while (!iso_ack[0]) @(negedge clk);
-    abort = 1'b1;
-    wait_done(200);
-    abort = 1'b0;
+    abort_run();
     run_expect(MB_OWN_SW, 6'd0, MB_ST_FAIL, MB_CODE_LB_ISO_TO, 8'd0, "held acknowledge timeout");
     if (!iso_ack[0]) fail("acknowledge fell before the isolation timeout");
     if (req_with_ack[0] != 0 || iso_req[0]) fail("request raised under the held acknowledge");
