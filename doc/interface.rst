@@ -482,3 +482,5 @@ fixed as follows. Each unit section gives the details.
 .. include:: regs_crc.rst
 
 .. include:: regs_rts.rst
+
+.. include:: regs_rep.rst

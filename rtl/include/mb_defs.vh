@@ -60,6 +60,10 @@ localparam [7:0] MB_CODE_CLK_CFG      = 8'h25;
 localparam [7:0] MB_CODE_MEM_FAIL     = 8'h30;
 localparam [7:0] MB_CODE_MEM_BUDGET   = 8'h31;
 localparam [7:0] MB_CODE_MEM_CFG      = 8'h32;
+localparam [7:0] MB_CODE_MEM_REPAIRED = 8'h33;  // PASS, item is the count of repaired memories
+localparam [7:0] MB_CODE_MEM_UNREP    = 8'h34;
+localparam [7:0] MB_CODE_MEM_SPARE    = 8'h35;
+localparam [7:0] MB_CODE_MEM_CHAIN    = 8'h36;
 localparam [7:0] MB_CODE_LB_MISR      = 8'h40;
 localparam [7:0] MB_CODE_LB_TIMEOUT   = 8'h41;
 localparam [7:0] MB_CODE_LB_ISO_TO    = 8'h42;
@@ -103,6 +107,7 @@ localparam [3:0] MB_TGT_LBIST   = 4'd1;
 localparam [3:0] MB_TGT_MBIST   = 4'd2;
 localparam [3:0] MB_TGT_IMG     = 4'd3;
 localparam [3:0] MB_TGT_SCHED   = 4'd4;
+localparam [3:0] MB_TGT_REPLOAD = 4'd5;
 
 // ENGINE MODE WORD
 localparam integer MB_MODE_W     = 8;
@@ -120,7 +125,7 @@ localparam integer MB_ENG_LBIST = 3;
 localparam integer MB_ENG_CRC   = 4;
 
 // REGISTER WINDOWS (PADDR[15:12])
-localparam integer MB_NUM_WIN   = 10;
+localparam integer MB_NUM_WIN   = 11;
 localparam integer MB_WIN_REG   = 0;
 localparam integer MB_WIN_SEQ   = 1;
 localparam integer MB_WIN_FLT   = 2;
@@ -131,3 +136,18 @@ localparam integer MB_WIN_LBIST = 6;
 localparam integer MB_WIN_PM    = 7;
 localparam integer MB_WIN_CRC   = 8;
 localparam integer MB_WIN_RTS   = 9;
+localparam integer MB_WIN_REP   = 10;
+
+// MEMORY REPAIR
+// Repair word of one macro: {col1 en, bit1, col0 en, bit0, row1 en, row1, row0 en, row0}
+localparam integer MB_REP_ROW_W  = 12;
+localparam integer MB_REP_BIT_W  = 7;
+localparam integer MB_REP_WORD_W = 2 * (MB_REP_ROW_W + 1) + 2 * (MB_REP_BIT_W + 1);
+localparam integer MB_REP_ROW0   = 0;   // row 0 at [11:0], enable at [12]
+localparam integer MB_REP_ROW1   = 13;  // row 1 at [24:13], enable at [25]
+localparam integer MB_REP_COL0   = 26;  // bit 0 at [32:26], enable at [33]
+localparam integer MB_REP_COL1   = 34;  // bit 1 at [40:34], enable at [41]
+localparam [1:0] MB_REP_NONE     = 2'd0;
+localparam [1:0] MB_REP_REPAIRED = 2'd1;
+localparam [1:0] MB_REP_UNREP    = 2'd2;
+localparam [1:0] MB_REP_SPARE    = 2'd3;
