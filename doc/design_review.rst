@@ -324,3 +324,14 @@ found the cases below. Each test failed on the design before its fix.
      - Low
      - The record memory is 26 bits wide, and bits [31:26] read as zero.
      - ``regs_reset``, ``regs_walk``
+   * - V-5
+     - The window is seen closed in the cycle in which a slice request
+       rises (open for exactly four cycles). The arbiter granted the
+       request and started the engine, and the slice was aborted at once.
+       ``rts_busy_o`` rose two cycles after the close and fell four cycles
+       later, and the slice counted as a preempted turn.
+     - Low
+     - A request that waits for its grant is withdrawn in the cycle in
+       which the window is seen closed, so no slice starts after the
+       close. A withdrawn request is neither a turn nor a preemption.
+     - ``rts_close_cycle``, and the scheduler checker's grant property

@@ -453,6 +453,11 @@ fixed as follows. Each unit section gives the details.
   decides once per cycle, with priority POST, software, slice. The
   software request wins and the slice waits. A software request refused
   because the engine is owned raises BUSY.
+* A slice request and the close of the radar window. No slice starts
+  after the scheduler has seen ``rts_win_i`` low. A request not yet
+  granted is withdrawn in that cycle, so ``rts_busy_o`` does not rise for
+  it and it counts neither as a turn nor as a preemption (see
+  *Windows and slices* in the scheduler section).
 * A write-one-to-clear and a new event on the same fault status bit: the
   bit stays set. A write-one-to-clear while the bit's cause is still high
   is ignored.

@@ -60,7 +60,9 @@ Signals
 ~~~~~~~
 
 Besides the register bus and its fault source, mb_rts has the signals
-below. Every output is a flop, and every input is synchronous to ``clk``.
+below. Every input is synchronous to ``clk``, and every output is a flop
+except ``rts_req_o``, which is also gated by the window while it waits
+for its grant (see Windows and slices).
 
 .. list-table::
    :header-rows: 1
@@ -315,8 +317,19 @@ open in cycle *w* by an idle scheduler gives ``rts_req_o`` high in cycle *w* + 4
 The arbiter answers with ``rts_gnt_i`` in the cycle it starts the engine.
 ``rts_busy_o`` rises in the cycle after ``rts_gnt_i`` and falls in the
 cycle after ``rts_done_i``, so it is high exactly while the slice owns its
-domain or memory. A slice that has not been granted when the window
-closes is withdrawn, and ``rts_busy_o`` does not rise for it.
+domain or memory.
+
+No slice starts after the scheduler has seen the window closed. A
+request that has not been granted is withdrawn in the first cycle in
+which ``rts_win_i`` is low. ``rts_req_o`` is already low in that cycle,
+so the arbiter cannot grant it, and the scheduler is idle from the next
+cycle. This holds also when the window closes in
+the very cycle in which the request rises (a window seen open for
+exactly four cycles). A withdrawn request is not a turn and not a
+preemption: ``rts_busy_o`` does not rise, ``SLICES`` and ``PREEMPTS`` do
+not move, and the next request takes the same item. A grant decided in
+the cycle before the close (``rts_gnt_i`` in the first cycle with the
+window low) has started its engine, and that slice is preempted as below.
 
 After ``rts_done_i`` the request stays low for at least one cycle, which
 re-arms the arbiter, and the result is applied to the item (below). If
@@ -396,8 +409,9 @@ interval.
 Preemption
 ~~~~~~~~~~
 
-A slice can be preempted in any cycle. When ``rts_win_i`` is low in cycle
-*c*, ``rts_req_o`` is low in cycle *c* + 1, and it stays low until the
+A slice can be preempted in any cycle from its grant on. When
+``rts_win_i`` is low in cycle *c* and ``rts_gnt_i`` has been high in
+cycle *c* or before, ``rts_req_o`` is low in cycle *c* + 1, and it stays low until the
 slice's ``rts_done_i`` even if the window opens again in between. The
 arbiter raises the engine's abort in cycle *c* + 2. If the engine answers
 with ``done`` in cycle *c* + 2 + *A*, ``rts_done_i`` follows in *c* + 3 +

@@ -628,15 +628,15 @@ scheduler tests is because the small build has no scheduler.
      - Run-time scheduler, Rotation and Period-miss fault; requirement on
        transparent slices
    * - ``rts_close_cycle``
-     - The window held open 1 to 9 cycles, twice over two memories. Closed
-       before the request rises, no slice starts and the rotation stays.
-       Closed after the request rose in an open window, the slice is
-       granted, preempted within 64 cycles and counted as a turn. Where
-       the window is seen closed in the very cycle the request rises, the
-       specification gives no outcome, and the test prints what happened
-       (``FIGURE rts_close_at_request_granted``) and checks the counts
-       against it. The same edges on a domain item clamp nothing and leave
-       its lane state as it was.
+     - The window held open 1 to 9 cycles, twice over two memories. Seen
+       closed before or in the cycle in which the request rises (open up
+       to 4 cycles), no slice starts, ``SLICES`` and ``PREEMPTS`` stay and
+       the next slice takes the same item. Closed after the request rose
+       in an open window, ``rts_busy_o`` rises 6 cycles after the window,
+       and the slice is preempted within 64 cycles and counted as a turn.
+       The same edges on a domain item clamp nothing and leave its lane
+       state as it was. A checker property refuses any grant on a request
+       made as the window closed.
      - Run-time scheduler, Windows and slices, Preemption and Rotation
    * - ``rts_held_ack``
      - Logic slices withdrawn at offsets around a late acknowledge that
@@ -738,9 +738,11 @@ scheduler tests is because the small build has no scheduler.
    * - ``lbist_rts_withdraw``
      - A slice request that waits behind a software run is withdrawn when
        its window closes, and ``rts_busy_o`` never rises for it. A window
-       of four cycles closes in the cycle of the request, the slice is
-       granted and at once preempted, and ``SLICES``, ``PREEMPTS`` and
-       ``LAST`` count it.
+       of four cycles closes in the cycle of the request, which is
+       withdrawn with nothing counted and the domain never isolated. A
+       window of five cycles closes in the cycle of the grant, the slice
+       is preempted at once, and ``SLICES``, ``PREEMPTS`` and ``LAST``
+       count it.
      - Run-time scheduler, Windows and slices and Preemption
    * - ``lbist_post_stop``
      - A stop key in the exit reset of the first pair of a POST ends the
@@ -993,10 +995,6 @@ Open items
   ``post_begin`` falls in the first frozen cycle, and the bank rules do
   not say whether such a start must be recorded and then recovered.
   ``bank_warm_points`` accepts either at that offset.
-- The scheduler's rules do not say whether a slice request may rise in
-  the cycle in which the window is seen closed. ``rts_close_cycle``
-  reports what the design does (it grants and then preempts the slice)
-  and does not judge it.
 - A stop that lands in the logic engine's exit path after its last
   interval leaves the run's own result, where the logic engine's section
   says that an abort reports ABORTED. No test judges that window.

@@ -130,6 +130,11 @@ module mb_rts_chk #(
   assert property (@(posedge clk) disable iff (!rst_clk_n) rts_gnt_i |-> (req_q && !own_q))
   else $error("slice granted without a request, or while one is running");
 
+  // A grant is decided on a request that the scheduler made in an open window.
+  gnt_in_open_window :
+  assert property (@(posedge clk) disable iff (!rst_clk_n) rts_gnt_i |-> win_q)
+  else $error("slice granted on a request made as the window closed");
+
   busy_is_owned :
   assert property (@(posedge clk) disable iff (!rst_clk_n) rts_busy_o == own_q)
   else $error("rts_busy_o %b while slice ownership is %b", rts_busy_o, own_q);

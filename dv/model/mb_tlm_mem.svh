@@ -10,6 +10,7 @@ localparam int MEM_LOG_LATENCY = 3;  // macro data to LOG_STAT.COUNT
 
 // RUN-TIME SCHEDULER
 localparam int RTS_REQ_CYCLES = 4;  // window seen open to rts_req_o
+localparam int RTS_GNT_TO_BUSY = 2;  // request to rts_busy_o rise, granted at once
 localparam int RTS_NEXT_CYCLES = 6;  // rts_done_i to the next request
 localparam int RTS_RELEASE_LIMIT = 64;  // window closed to rts_busy_o low
 localparam int RTS_FIRST_MEM_ITEM = 16;
@@ -470,6 +471,12 @@ class mb_tlm_rts;
     covered  = '0;
     slices   = 0;
     preempts = 0;
+  endfunction
+
+  // window_slice(open): an idle scheduler that sees the window open for that
+  // many cycles starts a slice only if its request rises before the close
+  static function bit window_slice(int open);
+    return open > RTS_REQ_CYCLES;
   endfunction
 
   function bit eligible(int i, logic [3:0] svc_mask);

@@ -282,28 +282,39 @@ task automatic test_lbist_rts_withdraw();
   rd_check(LBT_RTS_LAST, 32'd0, '1, "withdrawn slice: LAST");
   lbt_sw_finish("sw_under_scheduler");
 
-  // A window of four cycles closes in the cycle of the request, which the
-  // arbiter grants in the next cycle. The slice is then preempted at once.
-  lbt_mon_clear();
-  @(negedge clk);
-  rts_win = 1'b1;
-  repeat (4) @(negedge clk);
-  rts_win = 1'b0;
-  closed = cycle + 1;
-  start = cycle;
-  while (rts_busy !== 1'b1 && cycle - start < 8) @(posedge clk);
-  check(rts_busy === 1'b1, "slice granted as its window closed: rts_busy_o did not rise");
-  while (rts_busy === 1'b1 && cycle - start < 200) @(posedge clk);
-  figure("window_close_to_busy_low", cycle - closed);
-  check(cycle - closed <= mb_tlm_pkg::RTS_RELEASE_LIMIT, $sformatf(
-        "preempted slice: rts_busy_o low %0d cycles after the window closed", cycle - closed));
-  clocks(4);
-  rd_check(LBT_RTS_SLICES, 32'd1, '1, "preempted slice: SLICES");
-  rd_check(LBT_RTS_PREEMPTS, 32'd1, '1, "preempted slice: PREEMPTS");
-  rd_check(LBT_RTS_LAST, {1'b1, 2'b00, 5'(dom), 1'b0, MB_ST_ABORTED, MB_UNIT_LBIST, MB_CODE_NONE,
-                          8'h00}, '1, "preempted slice: LAST");
-  check(iso_req[dom] === 1'b0 && clamp[dom] === 1'b0 && test_mode[dom] === 1'b0,
-        "preempted slice: domain not released");
+  // A window of four cycles closes in the cycle of the request, which is
+  // withdrawn. One of five closes in the cycle of the grant, and that slice
+  // is preempted at once.
+  for (int open = mb_tlm_pkg::RTS_REQ_CYCLES; open <= mb_tlm_pkg::RTS_REQ_CYCLES + 1; open++) begin
+    string what;
+    bit slice;
+    slice = mb_tlm_pkg::mb_tlm_rts::window_slice(open);
+    what = $sformatf("window of %0d cycles", open);
+    lbt_mon_clear();
+    @(negedge clk);
+    rts_win = 1'b1;
+    repeat (open) @(negedge clk);
+    rts_win = 1'b0;
+    closed = cycle + 1;
+    start = cycle;
+    while (rts_busy !== 1'b1 && cycle - start < 8) @(posedge clk);
+    check(rts_busy === slice, $sformatf("%s: rts_busy_o %b", what, rts_busy));
+    while (rts_busy === 1'b1 && cycle - start < 200) @(posedge clk);
+    if (slice) begin
+      figure("window_close_to_busy_low", cycle - closed);
+      check(cycle - closed <= mb_tlm_pkg::RTS_RELEASE_LIMIT, $sformatf(
+            "%s: rts_busy_o low %0d cycles after the window closed", what, cycle - closed));
+    end
+    clocks(4);
+    rd_check(LBT_RTS_SLICES, 32'(slice), '1, {what, ": SLICES"});
+    rd_check(LBT_RTS_PREEMPTS, 32'(slice), '1, {what, ": PREEMPTS"});
+    rd_check(LBT_RTS_LAST, slice ? {1'b1, 2'b00, 5'(dom), 1'b0, MB_ST_ABORTED, MB_UNIT_LBIST,
+                                    MB_CODE_NONE, 8'h00} : 32'h0, '1, {what, ": LAST"});
+    check(iso_req[dom] === 1'b0 && clamp[dom] === 1'b0 && test_mode[dom] === 1'b0,
+          {what, ": domain not released"});
+    if (!slice) check(lbt_iso_rise[dom] < 0, {what, ": isolation requested without a slice"});
+    clocks(8);
+  end
   lbt_sched_off();
   check_flt("after the slices");
 endtask

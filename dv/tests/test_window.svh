@@ -1,6 +1,6 @@
 // WINDOW EDGES AGAINST THE SLICE REQUEST
 // A window seen open in cycle w gives the request in w + 4 and the grant in w + 5.
-localparam int WIN_SEEN_CLOSED_AT_REQUEST = 4;  // open cycles when the request rises in a closed window
+// Open for four cycles, the window is seen closed as the request rises.
 localparam int WIN_CLOSE_MAX = 9;
 
 // win_open_for(cycles): the window is high at exactly that many edges
@@ -28,8 +28,21 @@ task automatic win_release(input string what, input int unsigned limit, output i
   fail($sformatf("%s: rts_busy_o still high %0d cycles after the window closed", what, limit));
 endtask
 
+// win_check_start(what, open, rose): a slice only for a request made in the
+// open window, with rts_busy_o at its fixed distance from the window's rise
+task automatic win_check_start(input string what, input int open, input bit rose);
+  if (!mb_tlm_pkg::mb_tlm_rts::window_slice(open)) begin
+    check(!rose, {what, ": a slice started for a request made as the window closed"});
+  end else begin
+    check(rose, {what, ": no slice although the request came in an open window"});
+    if (rose && rts_slices.size() != 0)
+      check_eq({what, ": window rise to rts_busy_o"},
+               32'(rts_slices[rts_slices.size()-1].start - rts_win_high_cycle),
+               mb_tlm_pkg::RTS_REQ_CYCLES + mb_tlm_pkg::RTS_GNT_TO_BUSY);
+  end
+endtask
+
 task automatic test_rts_close_cycle();
-  int granted_at_request;
   int released;
   int unsigned rises_before;
   int low_mem;
@@ -50,7 +63,6 @@ task automatic test_rts_close_cycle();
   mem_fill_random(low_mem);
   mem_fill_random(high_mem);
   rts_enable();
-  granted_at_request = 0;
 
   for (int round = 0; round < 2; round++) begin
     for (int open = 1; open <= WIN_CLOSE_MAX; open++) begin
@@ -72,16 +84,9 @@ task automatic test_rts_close_cycle();
       check(rose == counted, $sformatf("%s: rts_busy_o rose %0d times, SLICES moved by %0d", what,
                                        rts_busy_rises - rises, data - slices));
 
-      if (open < WIN_SEEN_CLOSED_AT_REQUEST) begin
-        check(!rose, {what, ": a slice started in a window closed before its request"});
+      win_check_start(what, open, rose);
+      if (!rose)
         check_eq({what, ": test accesses"}, mem_test_ops[low_mem] + mem_test_ops[high_mem], ops);
-      end else if (open > WIN_SEEN_CLOSED_AT_REQUEST) begin
-        check(rose, {what, ": no slice although the request came in an open window"});
-      end else begin
-        // request rising in the cycle the window is seen closed: reported, not judged
-        figure($sformatf("rts_close_at_request_granted_round%0d", round), rose);
-        granted_at_request += rose;
-      end
       if (rose) begin
         // every slice here is cut by the window, however early
         rts_abort_cycle = rts_slices.size() != 0 ? rts_slices[rts_slices.size()-1].start : 0;
@@ -119,20 +124,14 @@ task automatic test_rts_close_cycle();
     win_open_for(open);
     win_release(what, 200, released);
     clocks(8);
-    rts_slices.delete();
     rose = rts_busy_rises != rises_before;
+    win_check_start(what, open, rose);
+    rts_slices.delete();
     rd_check(SCHED_SLICES, slices + rose, '1, {what, ": SLICES"});
     rd_check(SCHED_PREEMPTS, preempts + rose, '1, {what, ": PREEMPTS"});
     rd_check(SCHED_DOM_STATE0 + 16'(4 * dom), dom_state, '1, {what, ": DOM_STATE"});
     check(lbt_clamp_rise[dom] < 0 && lbt_rst_pulses[dom] == 0, {what, ": domain clamped or reset"});
-    if (open < WIN_SEEN_CLOSED_AT_REQUEST) begin
-      check(!rose && lbt_iso_rise[dom] < 0, {what, ": slice or request in a window closed before its request"});
-    end else if (open > WIN_SEEN_CLOSED_AT_REQUEST) begin
-      check(rose, {what, ": no slice although the request came in an open window"});
-    end else begin
-      figure("rts_close_at_request_granted_domain", rose);
-      granted_at_request += rose;
-    end
+    if (!rose) check(lbt_iso_rise[dom] < 0, {what, ": isolation requested without a slice"});
     if (rose) begin
       rd_check(SCHED_LAST, {1'b1, 2'd0, 5'(dom), 1'b0, MB_ST_ABORTED, MB_UNIT_LBIST, 16'd0}, '1,
                {what, ": LAST"});
@@ -141,7 +140,6 @@ task automatic test_rts_close_cycle();
     end
     win_wait_ack_low(what, dom);
   end
-  figure("rts_close_at_request_granted", granted_at_request);
   check_flt("window edges");
 endtask
 

@@ -100,7 +100,6 @@ module mb_rts #(
   localparam [2:0] S_FETCH = 3'd2;
   localparam [2:0] S_LOAD = 3'd3;
   localparam [2:0] S_REQ = 3'd4;
-  localparam [2:0] S_CATCH = 3'd5;
   localparam [2:0] S_RUN = 3'd6;
   localparam [2:0] S_RESULT = 3'd7;
 
@@ -368,15 +367,6 @@ module mb_rts #(
           if (rts_gnt_i) begin
             rts_state_q <= S_RUN;
           end else if (!go) begin
-            rts_state_q <= S_CATCH;
-          end
-        end
-
-        // A grant decided in the last cycle of the request arrives here.
-        S_CATCH: begin
-          if (rts_gnt_i) begin
-            rts_state_q <= S_RUN;
-          end else begin
             rts_state_q <= S_IDLE;
           end
         end
@@ -400,6 +390,8 @@ module mb_rts #(
           rts_adv_q   <= 1'b1;
           rts_state_q <= S_IDLE;
         end
+
+        default: rts_state_q <= S_IDLE;
       endcase
     end
   end
@@ -583,7 +575,7 @@ module mb_rts #(
         WORD_STATUS: begin
           rts_rdata_d[0] = sched_en_i;
           rts_rdata_d[1] = rts_win_i;
-          rts_rdata_d[2] = rts_req_q;
+          rts_rdata_d[2] = rts_req_o;
           rts_rdata_d[3] = rts_busy_q;
           rts_rdata_d[8+:ITEM_W] = rts_item_q;
         end
@@ -631,7 +623,9 @@ module mb_rts #(
 
   // OUTPUTS
   assign rts_busy_o = rts_busy_q;
-  assign rts_req_o = rts_req_q;
+  // A request still waiting for its grant is withdrawn in the cycle the
+  // window is seen closed, so the arbiter cannot start a slice after it.
+  assign rts_req_o = rts_req_q && (go || rts_gnt_i || (rts_state_q != S_REQ));
   assign rts_eng_o = rts_eng_q;
   assign rts_mode_o = rts_mode_q;
   assign slice_dom_o = rts_dom_q;
