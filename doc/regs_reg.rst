@@ -398,8 +398,9 @@ record, the other fields of ``PEND`` keep their values.
 
 ``FIRST.STAGE`` and ``ABORT.STAGE`` hold the stage, where a record holds
 the status. ``ABORT.RUN`` is the run number of the aborted test, and
-``ABORT.STAGE`` the lowest stage not yet recorded at the abort. Every
-abort overwrites ``ABORT``, while ``FIRST`` keeps the oldest failure.
+``ABORT.STAGE`` the lowest stage that the aborted test had not yet
+recorded, which is ``RUN.CUR_STAGE`` at the abort. Every abort overwrites
+``ABORT``, while ``FIRST`` keeps the oldest failure.
 
 The bank follows the power-on test as mb_seq reports it:
 
@@ -460,3 +461,12 @@ A privileged write of ``0xA`` to ``BANK_CLR.KEY`` sets ``RUN.NUMBER``,
 registers to zero. ``RUN.ACTIVE`` and ``RUN.CUR_STAGE`` are kept, so a
 test in progress goes on recording into the cleared bank and is still
 recovered after a warm reset. Other key values do nothing.
+
+A clear does not move ``RUN.CUR_STAGE`` back, although the records of
+the stages already recorded now read NOT RUN. If a warm reset then hits
+the test, the recovery loads ``ABORT.STAGE`` with the stage that was
+running when the reset hit, exactly as without the clear, and
+``ABORT.RUN`` with ``RUN.NUMBER``, which the clear has set to zero. Every
+record that reads NOT RUN becomes ABORTED, the cleared ones included.
+For example, a clear while MEM runs and a warm reset before MEM records
+leave ``ABORT`` at run 0, stage MEM, and all five records ABORTED.

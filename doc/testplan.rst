@@ -315,6 +315,8 @@ scheduler tests is because the small build has no scheduler.
        IMG in the pending slot, twice back to back, after the last
        record and after a keyed clear in mid-run. The recovered bank
        against the model, and a following POST moving it into ``PREV``.
+       After the clear, ``ABORT`` names run 0 and the running stage
+       (MEM), and every record reads ABORTED.
        Then ``rst_n`` falling from four cycles before the POST key's setup
        to seven after it, with the freeze dated by ``fn_ready_o``: a
        setup in the freeze is refused after the reset, one or two cycles
@@ -986,10 +988,6 @@ records. Each mutant names the test or unit run that must kill it.
 Open items
 ----------
 
-- After a keyed clear in mid-run and a warm reset, the bank rules do not
-  say whether ``ABORT.STAGE`` takes the stage that was running or the
-  lowest cleared record. The design gives the running stage (MEM), and
-  ``bank_warm_points`` accepts either and prints the value.
 - A POST key whose request pulse comes in the last cycle before the
   freeze leaves no trace in the bank. By the arbiter's timing its
   ``post_begin`` falls in the first frozen cycle, and the bank rules do

@@ -68,6 +68,7 @@ package mb_tlm_pkg;
     logic        [31:0] abort;
     logic        [31:0] pend;
     bit                 run_active;
+    int                 cleared_below;  // stages of this run recorded before a bank clear
 
     // FAULT COLLECTOR AND STATUS
     logic        [15:0] flt_status;
@@ -107,6 +108,7 @@ package mb_tlm_pkg;
       abort      = '0;
       pend       = '0;
       run_active = 1'b0;
+      cleared_below = 0;
       flt_status = '0;
       foreach (flt_count[i]) flt_count[i] = 0;
       flt_first = '0;
@@ -207,8 +209,11 @@ package mb_tlm_pkg;
       eng_stuck[e] = 1'b0;
     endfunction
 
+    // lowest_unrecorded(): RUN.CUR_STAGE. Records written before a clear
+    // still count, although the clear has set them to NOT RUN.
     function int lowest_unrecorded();
-      foreach (stage_rec[s]) if (stage_rec[s][2:0] == MB_ST_NOT_RUN) return s;
+      for (int s = cleared_below; s < NSTG; s++)
+        if (stage_rec[s][2:0] == MB_ST_NOT_RUN) return s;
       return NSTG;
     endfunction
 
@@ -242,6 +247,7 @@ package mb_tlm_pkg;
 
     // bank_clear(): keyed clear of the result bank
     function void bank_clear();
+      if (run_active) cleared_below = lowest_unrecorded();
       run_number  = 0;
       prev_number = 0;
       foreach (stage_rec[s]) begin
@@ -264,6 +270,7 @@ package mb_tlm_pkg;
       first_before_run = first;
       pend       = '0;
       run_active = 1'b1;
+      cleared_below = 0;
       post_done  = 1'b0;
       post_pass  = 1'b0;
     endfunction

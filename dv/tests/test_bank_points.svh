@@ -120,14 +120,7 @@ task automatic test_bank_warm_points();
   tlm.interrupt(MB_STG_MEM, 1'b0);
   tlm.bank_clear();
   warm_reset(6, 20);
-  // ABORT.STAGE after a clear depends on whether RUN.CUR_STAGE is kept by
-  // the clear or follows the cleared records, which the bank rules leave
-  // open, so it is reported and taken over.
-  rd(REG_ABORT, data);
-  figure("clear_then_reset_abort_stage", data[26:24]);
-  check(data[26:24] == 3'(MB_STG_SUP) || data[26:24] == 3'(MB_STG_MEM), $sformatf(
-        "clear then reset: ABORT.STAGE %0d is neither SUP nor the running MEM", data[26:24]));
-  tlm.abort[26:24] = data[26:24];
+  check_eq("model: clear then reset, ABORT.STAGE", tlm.abort[26:24], 3'(MB_STG_MEM));
   bankp_after("clear then reset");
 
   // rst_n falls from four cycles before the key's setup to seven after it
