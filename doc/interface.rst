@@ -458,6 +458,10 @@ fixed as follows. Each unit section gives the details.
   granted is withdrawn in that cycle, so ``rts_busy_o`` does not rise for
   it and it counts neither as a turn nor as a preemption (see
   *Windows and slices* in the scheduler section).
+* A POST key and a warm reset. The freeze wins over a start that the
+  bank has not begun before it. A key whose request reaches the sequencer
+  in the last cycle before the freeze is dropped and leaves no trace in
+  the bank (see *Recovery after a warm reset* in the window 0 section).
 * A write-one-to-clear and a new event on the same fault status bit: the
   bit stays set. A write-one-to-clear while the bit's cause is still high
   is ignored.

@@ -453,6 +453,31 @@ story. Every other request from mb_seq in those cycles is dropped: a record
 that is not a failure, the end of the test and an abort. The recovery
 completes the set without them.
 
+A POST key that meets a warm reset has one of three outcomes, set by
+its setup phase against the first frozen cycle. The key's run request
+reaches mb_seq two cycles after the setup phase, and the bank begins the
+test one cycle after the request.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Setup phase
+     - Outcome
+   * - In a frozen cycle
+     - The transfer is served after the reset, before the strap has been
+       sampled, so the start is refused with ``MB_SRC_BUSY``.
+   * - One to three cycles before the first frozen cycle
+     - The start is dropped. At three cycles the request reaches mb_seq
+       in the last cycle before the freeze, and the freeze still wins
+       because the bank would begin the test in the first frozen cycle.
+       The bank keeps no trace of the start: ``RUN.NUMBER`` and the
+       ``PREV`` registers keep their values, no record is marked NOT RUN,
+       ``ABORT`` is not written and no recovery follows.
+   * - Four or more cycles before
+     - The bank begins the test before the freeze, and the recovery
+       completes it after the reset.
+
 Clearing the bank
 ~~~~~~~~~~~~~~~~~
 

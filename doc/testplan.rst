@@ -317,11 +317,14 @@ scheduler tests is because the small build has no scheduler.
        against the model, and a following POST moving it into ``PREV``.
        After the clear, ``ABORT`` names run 0 and the running stage
        (MEM), and every record reads ABORTED.
-       Then ``rst_n`` falling from four cycles before the POST key's setup
-       to seven after it, with the freeze dated by ``fn_ready_o``: a
-       setup in the freeze is refused after the reset, one or two cycles
-       before it the start is dropped, and from four cycles before it is
-       recovered whole. Both builds
+       Then, after a first POST that fills the bank, ``rst_n`` falling
+       from four cycles before the POST key's setup to seven after it.
+       The first frozen cycle is dated by ``fn_ready_o`` and checked
+       against ``rst_n``, and the outcome at every offset is the model's:
+       a setup in the freeze is refused after the reset, one to three
+       cycles before it the start is dropped with the bank untouched
+       (three puts the request in the last cycle before the freeze), and
+       from four cycles before it is recovered whole. Both builds
      - Result bank, Recovery after a warm reset
    * - ``sup_post_pass``
      - SUP stage on the reference configuration, every rail with 96-cycle
@@ -988,11 +991,6 @@ records. Each mutant names the test or unit run that must kill it.
 Open items
 ----------
 
-- A POST key whose request pulse comes in the last cycle before the
-  freeze leaves no trace in the bank. By the arbiter's timing its
-  ``post_begin`` falls in the first frozen cycle, and the bank rules do
-  not say whether such a start must be recorded and then recovered.
-  ``bank_warm_points`` accepts either at that offset.
 - A stop that lands in the logic engine's exit path after its last
   interval leaves the run's own result, where the logic engine's section
   says that an abort reports ABORTED. No test judges that window.

@@ -21,6 +21,25 @@ package mb_tlm_pkg;
     return {1'b1, 4'h0, 3'(stage), code, 16'(run)};
   endfunction
 
+  // POST KEY AGAINST A WARM RESET
+  localparam int KEY_TO_REQUEST = 2;  // APB setup to the run request at mb_seq
+  localparam int REQUEST_TO_BEGIN = 1;  // run request to the start of the test in the bank
+  localparam int RST_TO_FREEZE = 3;  // rst_n low to the first frozen cycle: two synchronizer flops, then the freeze flop
+
+  typedef enum int {
+    POST_KEY_TAKEN,    // recorded, then recovered
+    POST_KEY_DROPPED,  // no trace in the bank
+    POST_KEY_REFUSED   // served after the reset, before the strap is sampled
+  } post_key_t;
+
+  // post_key_fate(lead): a POST key set up lead cycles before the first
+  // frozen cycle. The freeze wins unless the bank begins the test before it.
+  function automatic post_key_t post_key_fate(input int lead);
+    if (lead <= 0) return POST_KEY_REFUSED;
+    if (KEY_TO_REQUEST + REQUEST_TO_BEGIN < lead) return POST_KEY_TAKEN;
+    return POST_KEY_DROPPED;
+  endfunction
+
   function automatic string status_name(input logic [2:0] status);
     case (status)
       MB_ST_NOT_RUN: return "NOT_RUN";

@@ -8,6 +8,8 @@ localparam int BANKP_IMG_LIMIT = 3_000;
 localparam int BANKP_LOGIC_LIMIT = 40_000;
 
 logic [15:0] bankp_flt_status;
+int unsigned bankp_outcomes[3];  // by mb_tlm_pkg::post_key_t
+int unsigned bankp_last_dropped;  // keys whose request came in the last cycle before the freeze
 
 task automatic bankp_start(input int unsigned logic_limit = BANKP_LOGIC_LIMIT);
   power_on_reset();
@@ -124,24 +126,21 @@ task automatic test_bank_warm_points();
   bankp_after("clear then reset");
 
   // rst_n falls from four cycles before the key's setup to seven after it
+  bankp_outcomes = '{default: 0};
+  bankp_last_dropped = 0;
   for (int offset = -4; offset < 8; offset++) bankp_start_edge(offset);
-  figure("start_edge_dropped", bankp_outcomes[0]);
-  figure("start_edge_recovered", bankp_outcomes[1]);
-  figure("start_edge_served_after_reset", bankp_outcomes[2]);
-  figure("start_edge_refused_after_reset", bankp_outcomes[3]);
-  check(bankp_outcomes[1] != 0, "no POST start was taken before the reset in the sweep");
+  figure("start_edge_taken", bankp_outcomes[mb_tlm_pkg::POST_KEY_TAKEN]);
+  figure("start_edge_dropped", bankp_outcomes[mb_tlm_pkg::POST_KEY_DROPPED]);
+  figure("start_edge_refused_after_reset", bankp_outcomes[mb_tlm_pkg::POST_KEY_REFUSED]);
+  foreach (bankp_outcomes[k])
+    check(bankp_outcomes[k] != 0, $sformatf("start edge outcome %0d never met in the sweep", k));
+  check(bankp_last_dropped != 0,
+        "no key in the sweep had its request in the last cycle before the freeze");
 endtask
 
 // bankp_start_edge(offset): rst_n falls offset cycles after the setup of
-// the POST key. A setup inside the freeze is served after the reset and
-// refused, since the strap has not been sampled yet. A setup one or two
-// cycles before the freeze puts the access cycle or the request pulse in
-// it, so the start is dropped. From four cycles before, the start is taken
-// and recovered whole. At three cycles the request arrives before the
-// freeze and its post_begin in the first frozen cycle, which the bank
-// rules leave open, so either outcome is taken.
-int unsigned bankp_outcomes[4];
-
+// the POST key. The outcome follows from the setup's lead on the first
+// frozen cycle, which is dated by fn_ready_o and checked against rst_n.
 task automatic bankp_start_edge(input int offset);
   logic [31:0] data;
   logic [31:0] predicted[MB_NUM_STAGES];
@@ -151,10 +150,21 @@ task automatic bankp_start_edge(input int offset);
   bit done;
   longint unsigned setup_cycle;
   longint unsigned freeze_cycle;
+  longint unsigned reset_cycle;
   longint lead;
+  mb_tlm_pkg::post_key_t expected;
+  mb_tlm_pkg::post_key_t seen;
   what = $sformatf("reset at %0d cycles from the key", offset);
   power_on_reset();
   engines_setup();
+
+  // a first POST fills the bank, so that a start that touched it would show
+  tlm.stg_en = 5'b00000;
+  seq_configure();
+  post_start_key();
+  tlm.post();
+  wait_post_done(200, done);
+  check(done, {what, ": first POST did not finish"});
   tlm.stg_en = 5'b11100;
   tlm.set_parent(MB_STG_LOGIC, MB_STG_CLK);
   tlm.wdog[MB_STG_MEM] = BANKP_MEM_LIMIT;
@@ -165,6 +175,7 @@ task automatic bankp_start_edge(input int offset);
   apb.check_timing = 1'b0;
   setup_cycle = 0;
   freeze_cycle = 0;
+  reset_cycle = 0;
   fork
     begin
       if (offset < 0) clocks(-offset);
@@ -184,6 +195,7 @@ task automatic bankp_start_edge(input int offset);
       if (offset > 0) clocks(offset);
       @(negedge clk);
       rst_n = 1'b0;
+      reset_cycle = cycle;
       clocks(6);
       @(negedge clk);
       rst_n = 1'b1;
@@ -193,65 +205,61 @@ task automatic bankp_start_edge(input int offset);
   apb.check_timing = 1'b1;
   lead = longint'(freeze_cycle) - longint'(setup_cycle);
   note($sformatf("%s: setup %0d cycles before the first freeze cycle", what, lead));
+  check_eq({what, ": rst_n low to the first frozen cycle"}, 32'(freeze_cycle - reset_cycle),
+           mb_tlm_pkg::RST_TO_FREEZE);
+  expected = mb_tlm_pkg::post_key_fate(int'(lead));
+  if (lead == mb_tlm_pkg::KEY_TO_REQUEST + 1) bankp_last_dropped++;
 
+  // outcome seen in the bank and the fault collector
   rd(REG_RUN, data);
-  if (data[16] === 1'b1) begin
-    // served after the reset, with the sequencer back at its reset configuration
-    bankp_outcomes[2]++;
-    note({what, ": POST started after the reset"});
-    check(lead <= 0, $sformatf("%s: a transfer set up before the freeze ran after the reset", what));
-    tlm.warm_reset();
-    run_key(MB_TGT_POST, KEY_STOP);
-    engines_setup();
-    tlm.post(MB_STG_SUP, MB_CODE_ABORT_KEY);
-    wait_post_done(mb_tlm_pkg::ABORT_TIMEOUT + 200, done);
-    check(done, {what, ": POST after the reset did not stop"});
-    check_bank({what, ": POST after the reset, stopped"});
-  end else if (data[15:0] == number_before) begin
-    // dropped in the freeze, or served after the reset and refused because
-    // the strap had not been sampled yet
-    tlm.power_on_reset();
-    check_bank({what, ": start dropped"});
+  check(data[16] === 1'b0, {what, ": a POST runs after the reset"});
+  if (data[15:0] != number_before) begin
+    seen = mb_tlm_pkg::POST_KEY_TAKEN;
+  end else begin
     rd(FLT_STATUS, data);
-    if (data[MB_SRC_BUSY]) begin
-      bankp_outcomes[3]++;
-      note({what, ": start refused after the reset"});
-      check(lead <= 0, $sformatf("%s: a transfer set up before the freeze was served after it",
-                                 what));
+    seen = data[MB_SRC_BUSY] ? mb_tlm_pkg::POST_KEY_REFUSED : mb_tlm_pkg::POST_KEY_DROPPED;
+  end
+  check(seen == expected, $sformatf("%s: outcome %s, expected %s", what, seen.name(),
+                                    expected.name()));
+  bankp_outcomes[expected]++;
+
+  case (expected)
+    mb_tlm_pkg::POST_KEY_REFUSED: begin
+      tlm.warm_reset();
+      check_bank({what, ": start refused"});
       rd_check(FLT_FIRST, {1'b1, 7'd0, 8'(MB_TGT_POST), MB_CODE_BUSY, 4'd0, 4'(MB_SRC_BUSY)}, '1,
                {what, ": refused start in FIRST"});
       rd_check(REG_STATUS, 32'h1 << ST_BUSY_REFUSED, 32'h0000_00FF, {what, ": BUSY_REFUSED"});
-    end else begin
-      bankp_outcomes[0]++;
-      note({what, ": start dropped"});
-      check(lead >= 1 && lead <= 3, $sformatf(
-            "%s: start dropped with its setup %0d cycles before the freeze", what, lead));
+    end
+    mb_tlm_pkg::POST_KEY_DROPPED: begin
+      // no run number, no NOT RUN marks, no abort record and no recovery
+      tlm.warm_reset();
+      check_bank({what, ": start dropped"});
       rd_check(FLT_STATUS, 32'h0, '1, {what, ": fault status"});
+      rd_check(REG_STATUS, 32'h0, 32'h0000_00FF, {what, ": STATUS"});
     end
-  end else begin
-    bankp_outcomes[1]++;
-    check(lead >= 3, $sformatf("%s: start taken with its setup %0d cycles before the freeze", what,
-                               lead));
-    tlm.post();
-    foreach (predicted[s]) predicted[s] = tlm.stage_rec[s];
-    check_eq({what, ": RUN.NUMBER"}, data[15:0], number_before + 16'd1);
-    lowest = MB_NUM_STAGES;
-    for (int s = 0; s < MB_NUM_STAGES; s++) begin
-      rd(REG_STAGE0 + 16'(4 * s), data);
-      if (data == mb_tlm_pkg::record(MB_ST_ABORTED, MB_UNIT_SEQ, MB_CODE_ABORT_RESET, 8'd0)) begin
-        if (lowest == MB_NUM_STAGES) lowest = s;
-      end else begin
-        check(lowest == MB_NUM_STAGES && data == predicted[s], $sformatf(
-              "%s: STAGE%0d is %s, expected %s or ABORTED by the reset, after the recorded stages",
-              what, s, mb_tlm_pkg::record_text(data), mb_tlm_pkg::record_text(predicted[s])));
+    default: begin
+      tlm.post();
+      foreach (predicted[s]) predicted[s] = tlm.stage_rec[s];
+      rd_check(REG_RUN, {16'd0, number_before + 16'd1}, 32'h0001_FFFF, {what, ": RUN"});
+      lowest = MB_NUM_STAGES;
+      for (int s = 0; s < MB_NUM_STAGES; s++) begin
+        rd(REG_STAGE0 + 16'(4 * s), data);
+        if (data == mb_tlm_pkg::record(MB_ST_ABORTED, MB_UNIT_SEQ, MB_CODE_ABORT_RESET, 8'd0)) begin
+          if (lowest == MB_NUM_STAGES) lowest = s;
+        end else begin
+          check(lowest == MB_NUM_STAGES && data == predicted[s], $sformatf(
+                "%s: STAGE%0d is %s, expected %s or ABORTED by the reset, after the recorded stages",
+                what, s, mb_tlm_pkg::record_text(data), mb_tlm_pkg::record_text(predicted[s])));
+        end
       end
+      note($sformatf("%s: recovered with %0d stages recorded", what, lowest));
+      rd_check(REG_ABORT, mb_tlm_pkg::abort_record(number_before + 1, lowest, MB_CODE_ABORT_RESET),
+               '1, {what, ": ABORT"});
+      rd_check(REG_PEND, 32'h0, 32'h8000_0000, {what, ": PEND"});
+      rd_check(REG_FIRST, 32'h0, '1, {what, ": FIRST"});
+      rd_check(REG_PREV_RUN, 32'(number_before), '1, {what, ": PREV_RUN"});
     end
-    note($sformatf("%s: recovered with %0d stages recorded", what, lowest));
-    rd_check(REG_ABORT, mb_tlm_pkg::abort_record(number_before + 1, lowest, MB_CODE_ABORT_RESET),
-             '1, {what, ": ABORT"});
-    rd_check(REG_PEND, 32'h0, 32'h8000_0000, {what, ": PEND"});
-    rd_check(REG_FIRST, 32'h0, '1, {what, ": FIRST"});
-    rd_check(REG_PREV_RUN, 32'(number_before), '1, {what, ": PREV_RUN"});
-  end
+  endcase
   check(err_n === 1'b1, $sformatf("%s: err_n_o low", what));
 endtask
