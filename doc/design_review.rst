@@ -335,3 +335,14 @@ found the cases below. Each test failed on the design before its fix.
        which the window is seen closed, so no slice starts after the
        close. A withdrawn request is neither a turn nor a preemption.
      - ``rts_close_cycle``, and the scheduler checker's grant property
+   * - V-6
+     - A stop key lands after the logic engine's last interval, while its
+       exit path runs (or in the cycle of the last commit). The run
+       reported PASS, where the logic engine's section says that an
+       abort reports ABORTED.
+     - Medium
+     - The result taken at ``done`` is ABORTED for an abort seen up to the
+       cycle before ``done``, unless the run has already failed. The
+       exit path is not shortened. The Engine handshake gives each
+       engine's last cycle for ABORTED.
+     - ``lbist_exit_stop``

@@ -107,8 +107,42 @@ An engine's result status is ``MB_ST_PASS``, ``MB_ST_FAIL``,
 ``done`` and ``MB_ST_ABORTED`` (code ``MB_CODE_NONE``; mb_seq fills in the
 cause) once the engine has reached a safe state: isolation released with
 the domain reset done, a transparent word restored, no AHB burst or ADC
-conversion in flight. If the engine finishes in the same cycle as the
-abort rises, it reports its own result. An abort while idle does nothing.
+conversion in flight. An abort while idle does nothing.
+
+Each engine has a last cycle in which a rising abort still gives
+``MB_ST_ABORTED``. An abort that rises later leaves the engine's own
+result, so the owner must take the status of ``done`` as it comes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Engine
+     - Last cycle for ``MB_ST_ABORTED``
+   * - mb_lbist
+     - The cycle before ``done``, also while the exit path runs. A run
+       that has already failed keeps ``MB_ST_FAIL``
+   * - mb_mbist
+     - The cycle before ``done``. A failing memory found earlier still
+       gives ``MB_ST_ABORTED``, and its fault event is sent when it is
+       found
+   * - mb_sup
+     - The cycle before the last conversion of the run ends
+       (``adc_done_i``). The evaluation of the rails then completes with
+       the run's own result
+   * - mb_crc
+     - The cycle in which the last address phase of the next-to-last
+       burst is accepted. An abort is taken only at the end of a burst,
+       so once the last burst has started the trailer is read and
+       compared, and an image of one burst always ends with its own
+       result
+   * - mb_clk
+     - The abort must reach the ``clk_ref`` core before the monitored
+       clocks have settled. The core then reports its own result, which
+       crosses back to ``clk`` as usual
+
+An abort that rises in the ``done`` cycle leaves the own result of every
+engine.
 
 The core of mb_clk is on ``clk_ref``. Its start, abort, done and result
 cross through toggle request and acknowledge with edge detection on each

@@ -196,12 +196,21 @@ The following rules apply:
   ``L[d]`` cycles of every shift phase. Its PRPG and MISR do not move
   while it waits, so its signature does not depend on its partner.
 - Abort (stop key, preempted slice or the sequencer's abort) leaves from
-  any cycle through the exit path and reports ``MB_ST_ABORTED``. Busy
-  falls at most ``R + 7`` cycles after abort rises, where ``R`` is the
-  domain reset length, so at most 39 cycles. The bound does not depend
-  on ``iso_ack_i``, because an exit that only withdraws a request does not
-  wait for the acknowledge (see *Isolation*). A run that completes, or
-  fails a compare, in the cycle the abort rises reports its own result.
+  any cycle of the run through the exit path. Busy falls at most
+  ``R + 7`` cycles after abort rises, where ``R`` is the domain reset
+  length, so at most 39 cycles. The bound does not depend on
+  ``iso_ack_i``, because an exit that only withdraws a request does not
+  wait for the acknowledge (see *Isolation*).
+- An abort that rises after the run has left on its own, while its exit
+  path runs, does not shorten the exit path. The clocks stop, the domain
+  reset and the release of the clamps and the request all complete
+  before ``done``.
+- The run reports ``MB_ST_ABORTED`` for an abort that rises in any cycle
+  up to and including the cycle before ``done``, which is ``a + 5 + R``
+  in the exit timeline below. An abort that rises in the ``done`` cycle
+  leaves the run's own result. A run that has already failed keeps its
+  failure, including a compare that fails in the cycle the abort rises,
+  and so does a compare self-check.
 - A compare self-check needs no isolation and cannot be aborted. It ends
   within 48 cycles of its start.
 - Writes to ``RECORD``, ``SEG_DESC``, ``CHAIN_LEN``, the other
@@ -428,7 +437,8 @@ diagnostic run adds the compare at every interval boundary.
 
 The exit path runs the same way for done, failure, stop, abort,
 preemption and timeout. With the engine leaving its run in cycle ``a``
-(the abort cycle for an abort) and ``R`` the domain reset length:
+(the abort cycle for an abort that cuts the run short) and ``R`` the
+domain reset length:
 
 .. list-table::
    :header-rows: 1

@@ -753,6 +753,19 @@ scheduler tests is because the small build has no scheduler.
      - A stop key in the exit reset of the first pair of a POST ends the
        LOGIC stage ABORTED, and the second pair is never isolated.
      - Logic self-test, Runs; Sequencer, Stops
+   * - ``lbist_exit_stop``
+     - A software run of one domain, with the stop key timed so that the
+       abort reaches the engine in every cycle from the last shift of the
+       run to the cycle after done. The run leaves at the earlier of the
+       abort and its own end. The exit path is checked at the ports (scan off and domain
+       reset two cycles after the leave, reset length, ``test_mode_o``,
+       ``clamp_o`` and ``iso_req_o`` in order) and done is dated by
+       ``irq_o`` on ``SW_DONE``. Up to the cycle before done the result is
+       ABORTED with ``SW_FAIL`` set, in the done cycle and after it PASS.
+       After the last compare the signature and the lane are those of the
+       whole run. Both builds
+     - Logic self-test, Runs and Timeline; Internal interfaces, Engine
+       handshake
    * - ``lbist_post``
      - POST with the LOGIC stage alone on the reset program. Both builds
        on short chains, and both builds again on the 200-flop chains of
@@ -987,10 +1000,3 @@ The proofs (``rst_ctrl``, ``flt``, ``col_log``, ``seq_arb`` and
 ``seq_walk``) cover the reset order, the fault collector and the safety
 error, the failure log, the run arbiter and the order of the stage
 records. Each mutant names the test or unit run that must kill it.
-
-Open items
-----------
-
-- A stop that lands in the logic engine's exit path after its last
-  interval leaves the run's own result, where the logic engine's section
-  says that an abort reports ABORTED. No test judges that window.

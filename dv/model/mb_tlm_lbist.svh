@@ -7,6 +7,7 @@ localparam int LB_CLAMP_TO_SCAN_EN = 2;
 localparam int LB_EXIT_SCAN_OFF = 2;  // a + 2: clocks and scan-enable off, domain reset
 localparam int LB_EXIT_CLAMP = 1;  // after the domain reset ends
 localparam int LB_EXIT_ISO_REQ = 2;  // after the domain reset ends
+localparam int LB_EXIT_DONE = 4;  // after the domain reset ends
 localparam int LB_ABORT_SLACK = 7;  // busy low by abort + R + 7
 localparam int LB_SELFCHK_CYCLES = 48;
 localparam int LB_SLICE_RELEASE = 64;  // window low to rts_busy_o low
@@ -521,6 +522,26 @@ class mb_tlm_lbist;
   // abort_limit(): abort rising to busy low
   function int unsigned abort_limit();
     return dom_rst + LB_ABORT_SLACK;
+  endfunction
+
+  // exit_done(): the run leaving for its exit path to done
+  function int exit_done();
+    return LB_EXIT_SCAN_OFF + dom_rst + LB_EXIT_DONE;
+  endfunction
+
+  // exit_abort(rise, leave): an abort rising at the engine in cycle rise, in a
+  // run that leaves for its exit path in cycle leave on its own. The run
+  // leaves at the earlier of the two and reports ABORTED if the abort rises
+  // before its done cycle, unless it has already failed. Returns the cycle
+  // the exit path starts from.
+  function longint exit_abort(longint rise, longint leave);
+    longint from;
+    from = (rise < leave) ? rise : leave;
+    if (rise < from + exit_done() && result[22:20] == MB_ST_PASS) begin
+      result = {MB_ST_ABORTED, MB_UNIT_LBIST, MB_CODE_NONE, 8'h00};
+      source = -1;
+    end
+    return from;
   endfunction
 
 endclass

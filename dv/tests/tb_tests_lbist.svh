@@ -29,5 +29,6 @@ task automatic run_test_lbist(input string name, output bit found);
     `TB_TEST(lbist_warm_iso)
     `TB_TEST(lbist_rts_withdraw)
     `TB_TEST(lbist_post_stop)
+    `TB_TEST(lbist_exit_stop)
   join
 endtask

@@ -350,3 +350,97 @@ task automatic test_lbist_post_stop();
   for (int d = 2; d < MB_NDOM; d++)
     check(lbt_iso_rise[d] < 0, $sformatf("domain %0d isolated after the stop", d));
 endtask
+
+// STOP KEY ACROSS THE END OF A RUN
+// The abort reaches the engine in every cycle from the last shift of a
+// software run to the cycle after its done. The run leaves at the earlier
+// of the abort and its own end, runs the whole exit path, and reports
+// ABORTED for an abort up to the cycle before done.
+localparam int LBT_DONE_TO_IRQ = 3;  // sw_done_ev, STATUS.SW_DONE, then irq_o
+
+longint lbt_irq_rise;
+logic   lbt_prev_irq;
+
+always @(posedge clk) begin
+  if (irq === 1'b1 && lbt_prev_irq !== 1'b1) lbt_irq_rise = cycle;
+  lbt_prev_irq = irq;
+end
+
+task automatic test_lbist_exit_stop();
+  int dom;
+  int doms[$];
+  int write_cycles;
+  int first;
+  int last;
+  int aborted;
+  longint clamp_to_leave;
+  longint leave;
+  longint start;
+  bit done;
+
+  lbt_setup(lbt_case_name("short"));
+  lbt.mask_sw = 4'hF;
+  lbt_program_run();
+  dom = (BUILD == 1) ? 0 : 2;
+  doms = '{dom};
+  lbt_set_domains(4'(1 << dom));
+  wr(REG_IRQ_EN, 32'h1 << ST_SW_DONE);
+
+  // a whole run gives the cycle at which the run leaves, counted from its clamps
+  lbt_irq_rise = -1;
+  lbt_sw_run("reference");
+  leave = lbt_rst_fall[dom] - mb_tlm_pkg::LB_EXIT_SCAN_OFF;
+  clamp_to_leave = leave - lbt_clamp_rise[dom];
+  check_eq("reference: done to irq_o", 32'(lbt_irq_rise - leave - lbt.exit_done()),
+           LBT_DONE_TO_IRQ);
+  first = int'(lbt_last_shift[dom] - leave);
+  last = lbt.exit_done() + 1;
+  figure("lbist_exit_stop_last_shift_to_leave", -first);
+
+  // the key is timed by a write with no effect
+  @(posedge clk);
+  start = cycle;
+  wr(REG_STATUS, 32'h0);
+  write_cycles = int'(cycle - start);
+
+  aborted = 0;
+  for (int offset = first; offset <= last; offset++) begin
+    string what;
+    longint rise;
+    longint from;
+    what = $sformatf("abort %0d cycles after the run leaves", offset);
+    lbt_irq_rise = -1;
+    lbt_sw_start('0);
+    start = cycle;
+    while (lbt_clamp_rise[dom] < 0 && cycle - start < 2_000) @(posedge clk);
+    check(lbt_clamp_rise[dom] >= 0, {what, ": domain never clamped"});
+    leave = lbt_clamp_rise[dom] + clamp_to_leave;
+    rise = leave + offset;
+    do @(posedge clk); while (cycle + write_cycles + LBT_KEY_TO_ENGINE < rise);
+    run_key(MB_TGT_LBIST, KEY_STOP);
+    check_eq({what, ": stop key to the abort cycle"}, 32'(rise - cycle), LBT_KEY_TO_ENGINE);
+    lbt_wait_status(ST_SW_DONE, 400, done);
+    check(done, {what, ": software run did not finish"});
+    from = lbt.exit_abort(rise, leave);
+    if (lbt.result[22:20] == MB_ST_ABORTED) aborted++;
+
+    // exit path at the ports, whole and ahead of done
+    if (offset > 0) lbt_check_ports(what, doms);
+    else lbt_check_exit(what, dom);
+    check_eq({what, ": leave to the exit reset"}, 32'(lbt_rst_fall[dom] - from),
+             mb_tlm_pkg::LB_EXIT_SCAN_OFF);
+    check_eq({what, ": leave to irq_o"}, 32'(lbt_irq_rise - from),
+             lbt.exit_done() + LBT_DONE_TO_IRQ);
+
+    // result and software run record, and after the last compare the lanes
+    lbt_check_result(what);
+    if (offset > 0) begin
+      lbt_check_signatures(what, doms);
+      lbt_check_lanes(what, doms);
+    end
+    lbt_check_events(what);
+  end
+  figure("lbist_exit_stop_aborted", aborted);
+  check_eq("stops that gave ABORTED", aborted, lbt.exit_done() - first);
+  check(err_n === 1'b1, "err_n_o asserted by a stopped run");
+endtask

@@ -233,6 +233,11 @@ module mb_lbist_ctrl #(
     end
   end
 
+  // An abort seen after the run has left, up to the cycle before done, still
+  // gives ABORTED. A failure found earlier and a self-check keep their result.
+  wire lb_late_abort = abort_i && !lb_self_q && (lb_res_status_q == MB_ST_PASS);
+  wire [2:0] lb_done_status = lb_late_abort ? MB_ST_ABORTED : lb_res_status_q;
+
   wire lb_seg_last = ({1'b0, lb_off_q} + 7'd1) == lb_seg_count_q;
   wire lb_limit_end = (lb_int_limit_q != 8'd0) && ((lb_int_run_q + 1'b1) == lb_int_limit_q);
   wire lb_finishing = ((lb_state_q == S_COMMIT) && ((lb_seg_last && lb_mask_end) || lb_limit_end)) ||
@@ -576,7 +581,7 @@ module mb_lbist_ctrl #(
 
         S_DONE: begin
           lb_done_q   <= 1'b1;
-          lb_result_q <= {lb_res_status_q, MB_UNIT_LBIST, lb_res_code_q, lb_res_item_q};
+          lb_result_q <= {lb_done_status, MB_UNIT_LBIST, lb_res_code_q, lb_res_item_q};
           lb_state_q  <= S_IDLE;
         end
 
