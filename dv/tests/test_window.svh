@@ -85,9 +85,9 @@ task automatic test_rts_close_cycle();
                                        rts_busy_rises - rises, data - slices));
 
       win_check_start(what, open, rose);
-      if (!rose)
+      if (!rose) begin
         check_eq({what, ": test accesses"}, mem_test_ops[low_mem] + mem_test_ops[high_mem], ops);
-      if (rose) begin
+      end else begin
         // every slice here is cut by the window, however early
         rts_abort_cycle = rts_slices.size() != 0 ? rts_slices[rts_slices.size()-1].start : 0;
         figure($sformatf("rts_close_%0d_release_cycles", open), released);
