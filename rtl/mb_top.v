@@ -161,7 +161,6 @@ module mb_top (
   wire rst_clk_n;
   wire rst_ret_clk_n;
   wire frz;
-  wire rst_ref_in_n = rst_n & rst_ret_n;
   wire rst_ref_n;
   wire rst_ret_ref_n;
 
@@ -174,9 +173,12 @@ module mb_top (
       .frz_o          (frz)
   );
 
+  // The clk_ref warm reset is taken from the internal warm reset, not from
+  // rst_n, so that it asserts together with the clk domain and never clears
+  // the clock monitor's handshake under its running clk-side registers.
   mb_rst_sync u_rst_sync_ref (
       .clk         (clk_ref),
-      .rst_n       (rst_ref_in_n),
+      .rst_n       (rst_clk_n),
       .rst_sync_n_o(rst_ref_n)
   );
 
