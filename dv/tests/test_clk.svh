@@ -945,6 +945,81 @@ task automatic test_clk_warm();
   for (int offset = 0; offset < 6; offset++) clk_warm_case(offset);
 endtask
 
+// WARM RESET ORDER: THE CORE ENTERS RESET WITH THE clk DOMAIN
+// Up to the internal warm reset the core keeps running, its handshake with
+// the clk side is not cleared and no stage result comes back.
+task automatic test_clk_warm_order();
+  logic [31:0] data;
+  int child;
+  bit entered;
+  bit chan_early;
+  bit fallback_early;
+  bit done_early;
+
+  child = (BUILD == 1) ? 1 : 2;
+  clkm_reset(1'b1);
+  if (BUILD == 1) begin
+    clk_model.set_cfg(1, 32'h07);
+    clk_model.ready[1] = 1536;
+    clk_model.lock[1]  = 1024;
+  end
+  clkm_program();
+  clkm_plan_sources();
+  @(posedge clk);
+  clkm_post_start(CLKM_STG_CLK);
+  clkm_model_plain();
+  clk_model.run(8_192);
+  clkm_post_predict();
+  clkm_post_wait("warm order: first stage");
+  check_bank("warm order: first stage");
+  check_eq("warm order: fallback_req_o before the reset", fallback_req, 1'b0);
+
+  // the child fails, and a second stage re-checks it on a lock that never comes
+  clkm_stop(child);
+  ref_clocks(64);
+  clk_model.fail_clock(child, MB_CODE_CLK_LOSS);
+  tlm.flt_event(MB_SRC_CLK, MB_CODE_CLK_LOSS, 8'(child));
+  clkm_source(child, CLKM_PERIOD_NS[child], 0.0, (child == 1) ? CLKM_NEVER_NS : 0.0);
+  clkm_lock(child, 1'b0);
+  @(posedge clk);
+  clkm_post_start(CLKM_STG_CLK);
+  clk_model.clear_stimulus();
+  clk_model.lock_seen[child] = mb_tlm_pkg::CLK_NEVER;
+  clk_model.run(8_192);
+  clkm_post_predict();
+  ref_clocks(300);
+  rd(CLKM_STATUS, data);
+  check_eq("warm order: stage running before the reset", data[0], 1'b1);
+
+  // every nanosecond up to the internal reset
+  tlm.interrupt(MB_STG_CLK, 1'b0);
+  entered = 1'b0;
+  chan_early = 1'b0;
+  fallback_early = 1'b0;
+  done_early = 1'b0;
+  fork
+    warm_reset(6, 12);
+    while (!entered) begin
+      #1ns;
+      if (dut.rst_clk_n === 1'b0) begin
+        entered = 1'b1;
+      end else begin
+        chan_early |= (dut.u_clk.rst_chan_clk_n !== 1'b1);
+        fallback_early |= (fallback_req !== 1'b0);
+        done_early |= (dut.u_clk.done_o === 1'b1);
+      end
+    end
+  join
+  check(!chan_early, "warm order: handshake cleared before the internal reset");
+  check(!fallback_early, "warm order: fallback_req_o rose before the internal reset");
+  check(!done_early, "warm order: CLK stage ended before the internal reset");
+
+  clk_model.warm_reset();
+  check_bank("warm order: after the reset");
+  check_eq("warm order: fallback_req_o after the reset", fallback_req, 1'b1);
+  clkm_check_registers("warm order: after the reset");
+endtask
+
 // CONFIGURATION ERRORS, STAGE WATCHDOG AND STOP
 task automatic clk_config_case(input string what, input logic [7:0] item);
   logic [31:0] data;
