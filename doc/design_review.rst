@@ -324,3 +324,36 @@ found the cases below. Each test failed on the design before its fix.
      - Low
      - The record memory is 26 bits wide, and bits [31:26] read as zero.
      - ``regs_reset``, ``regs_walk``
+
+Review of the crossings
+-----------------------
+
+We went through every clock-domain crossing and every asynchronous set or
+clear that does not come straight from a reset synchronizer
+(``doc/internals.rst``). The case below was a real hazard. The others
+have their reasons in that table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - X-1
+     - A warm reset asserts the ``clk_ref`` reset as soon as ``rst_n``
+       falls, which clears the clock monitor's handshake between ``clk``
+       edges while its clk-side registers keep running through the
+       freeze. A word in flight then changes their inputs next to a
+       ``clk`` edge, so a stage result, a fault event for mb_flt or a
+       status copy can be taken torn or metastable. A stage run also ends
+       ABORTED inside the freeze, and ``fallback_req_o`` rises before the
+       internal reset.
+     - High
+     - The ``clk_ref`` reset synchronizer takes the internal warm reset
+       instead of ``rst_n``. Core and handshake enter reset at the ``clk``
+       edge at which the clk-side registers do, and the core keeps
+       monitoring through the freeze.
+     - ``clk_warm_order`` (both builds), ``clk_warm``

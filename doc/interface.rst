@@ -97,9 +97,11 @@ to the internal reset:
 A warm reset needs a running ``clk`` (from the PLL or, through the
 fallback mux, from the oscillator) and ``rst_n`` must stay low for at
 least 4 ``clk`` cycles. The
-``clk_ref`` domain and each monitored-clock counter take ``rst_n`` through
-their own reset synchronizers (asynchronous assertion, synchronous
-release).
+``clk_ref`` domain takes the internal warm reset, and each monitored-clock
+counter the ``clk_ref`` reset, through their own reset synchronizers
+(asynchronous assertion, synchronous release). The clock monitor's core
+therefore enters a warm reset at the ``clk`` edge at which the internal
+reset asserts, and keeps running through the freeze.
 
 What a warm reset keeps and what it clears is given unit by unit:
 

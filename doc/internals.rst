@@ -149,3 +149,212 @@ and clears only when mb_flt forwards a write-one-to-clear of the CLK source
 (``flt_clk_clr``, a one-cycle ``clk`` pulse that mb_clk carries across by
 toggle) while no clock failure is present. ``mb_top`` drives
 ``err_n_o = flt_err_n & ~clk_fatal_ref``.
+
+Clock domains and resets
+------------------------
+
+The large build has six clock domains: ``clk``, ``clk_ref`` and one per
+monitored clock ``mclk_i[k]`` (two in the small build). The monitored
+clocks clock only their own Gray counters in mb_clk_cnt, and ``clk_ref``
+clocks only the core of mb_clk. Every other flop is on ``clk``. No path
+between the domains is timed, so each crossing relies on one of the
+methods below.
+
+The resets are distributed as follows:
+
+- ``rst_ret_n`` clears every flop asynchronously. Its release is
+  synchronized in each domain (``rst_ret_clk_n`` from mb_rst_ctrl,
+  ``rst_ret_ref_n`` from a reset synchronizer in mb_top).
+- ``rst_n`` enters only mb_rst_ctrl, through a two-flop synchronizer. The
+  internal warm reset ``rst_clk_n`` is a flop of the reset controller, so
+  it asserts and releases at ``clk`` edges, two cycles after the freeze.
+- ``rst_ref_n`` is ``rst_clk_n`` through a reset synchronizer on
+  ``clk_ref``. The core therefore enters a warm reset at the ``clk`` edge
+  at which the ``clk`` side does, and leaves it two to three ``clk_ref``
+  cycles later.
+- Each Gray counter takes ``rst_ref_n`` through a reset synchronizer on its
+  own clock.
+
+Crossings
+~~~~~~~~~
+
+A quasi-static word is one that its source holds while the destination
+samples it. The last column gives the reason it cannot change then.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 26 34
+
+   * - Source
+     - Destination
+     - Method
+     - Why a quasi-static word holds
+   * - ``rst_n`` pin
+     - ``clk``, mb_rst_ctrl
+     - mb_sync2, cleared by ``rst_ret_n``
+     - Single bit
+   * - ``iso_ack_i[d]`` pin
+     - ``clk``, mb_lbist_iso
+     - mb_sync2 per domain, cleared by ``rst_clk_n``
+     - Single bit per domain
+   * - ``mclk_lock_i[k]`` pin
+     - ``clk_ref``, mb_clk_mon
+     - mb_sync2 per clock
+     - Single bit per clock
+   * - Gray count, ``mclk_i[k]``
+     - ``clk_ref``, mb_clk_mon
+     - 16-bit mb_sync2 on a Gray-coded register
+     - One bit changes per ``mclk_i[k]`` edge, so a sample is the old or
+       the new count if the bus skew stays below one period of the
+       monitored clock (5 ns)
+   * - Command word (start with watchdog limit, abort), 25 bits
+     - ``clk`` to ``clk_ref``
+     - Toggle request and acknowledge (mb_clk_xing), each toggle through
+       mb_sync2
+     - The source loads its data register only while the acknowledge of the
+       previous word is back, in the same edge as it toggles the request.
+       The destination samples the word after the toggle has passed two of
+       its own flops, and the source cannot load again before the
+       destination's acknowledge has passed two source flops
+   * - Register load word, 38 bits
+     - ``clk`` to ``clk_ref``
+     - As the command word
+     - As the command word
+   * - Fatal clear, no data
+     - ``clk`` to ``clk_ref``
+     - As the command word, on the power-on handshake reset
+     - No data
+   * - Stage result (23 bits), fault event (18 bits), status word (32 bits)
+     - ``clk_ref`` to ``clk``
+     - As the command word
+     - As the command word
+   * - Any clock failed, any clock drifting
+     - ``clk_ref`` to ``clk``, mb_clk_regs
+     - mb_sync2 of two flops of the core
+     - Two independent levels, each a fault cause of its own
+   * - Handshake reset of each side (``rst_chan_clk_n``,
+       ``rst_chan_ref_n``, ``rst_rchan_clk_n``)
+     - The same domain, mb_clk_regs and mb_clk_core
+     - mb_sync2, because the handshake reset asserts asynchronously
+     - Single bit
+   * - ``rst_clk_n``
+     - ``clk_ref``
+     - Reset synchronizer in mb_top
+     - Reset
+   * - ``rst_ret_n`` pin
+     - ``clk``, ``clk_ref``
+     - Reset synchronizers in mb_rst_ctrl and mb_top
+     - Reset
+   * - ``rst_ref_n``
+     - ``mclk_i[k]``
+     - Reset synchronizer in mb_clk_cnt
+     - Reset
+   * - ``clk_fatal_ref`` (``clk_ref``) and the error flop of mb_flt
+       (``clk``)
+     - ``err_n_o`` pin
+     - AND of the two flops at the pin
+     - Either flop alone pulls the pin low. A pulse high can only come
+       when the ``clk`` flop releases in the instant in which the
+       ``clk_ref`` flop sets, and lasts the skew between them
+   * - ``fallback_req_o`` (``clk_ref`` flop)
+     - Pin, the system's clock multiplexer
+     - Flop at the pin
+     - Single bit
+
+The handshake data must reach the destination within two of its cycles,
+and the Gray count with less skew than 5 ns. Neither is constrained,
+because the clock groups cut every path between the domains. Both buses
+are local to mb_clk and a few cells long, but no report of synthesis or
+layout checks them.
+
+Asynchronous sets and clears
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every asynchronous set or clear comes straight from a reset synchronizer,
+with the exceptions below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 24 52
+
+   * - Clear
+     - Flops
+     - Reason
+   * - ``rst_clk_n``, the reset controller's output flop
+     - Every warm-reset flop on ``clk``
+     - A flop of the same clock, so it asserts and releases at ``clk``
+       edges and its readers see it as a synchronous reset. It asserts
+       only two cycles after the freeze.
+   * - ``rst_ret_n`` pin
+     - mb_rst_ctrl's state, freeze and reset flops, and its two
+       synchronizers
+     - The reset controller is what makes the synchronized resets. At the
+       release its flops hold their reset values until the synchronized
+       ``rst_n`` rises two edges later, so a release next to a clock edge
+       cannot change them.
+   * - ``rst_clk_n & rst_ref_n``, and ``rst_ret_clk_n & rst_ret_ref_n``
+     - The four handshake reset synchronizers of mb_clk
+     - Both inputs are flops, and the AND only clears reset synchronizers.
+       Either input asserts the handshake reset at once. A pulse high,
+       when one input releases as the other asserts, is far shorter than a
+       clock period, and a reset synchronizer needs two edges with its
+       clear high to release.
+   * - Handshake resets (``rst_chan_*``, ``rst_rchan_*``)
+     - The flops of the six mb_clk_xing crossings
+     - Straight from their synchronizers. They clear the ``clk`` side
+       asynchronously when the core's reset asserts, which happens only at
+       the ``clk`` edge at which ``rst_clk_n`` clears the clk-side
+       registers that read the crossings.
+   * - ``rst_ret_ref_n``
+     - ``clk_fatal_ref``
+     - Straight from a reset synchronizer, but its set input reads the
+       monitors' states, which the warm reset clears at a ``clk`` edge,
+       not at a ``clk_ref`` edge. In a cycle in which only the failure
+       decides the flop's next value (the first cycle of a failure, or a
+       clear that arrives while a clock is failed), a warm reset can
+       change that value between ``clk_ref`` edges and leave the flop set
+       or not. A failure that is lost this way is found again by the next
+       CLK stage. This one is not fixed.
+   * - ``dom_rst_n_o`` pins
+     - The logic domains under test
+     - Flops of mb_lbist_iso on ``clk``. They reset other circuits, not
+       flops of this block.
+
+Synthesis findings
+~~~~~~~~~~~~~~~~~~
+
+Synthesis of the clock monitor alone and of both whole tops reports two
+kinds of crossing hazards. ``tools/cdc_warnings.txt`` holds each report
+with its row here.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Finding
+     - Where
+     - Reason it is left
+   * - A two-input choice ahead of the first register after a crossing is
+       built of gates and may pulse when its select and an arm change
+       together
+     - The destination data register of mb_clk_xing (the unit and both
+       tops), and the core's staging registers (the core alone)
+     - The select (a new toggle seen) and the crossing arm (the source
+       data register) never change together, as the crossing table says.
+       The other arm is the register's own output, which changes only on
+       the destination clock, so the choice settles within the cycle. In
+       the core alone the load inputs are ports without timing. In the
+       unit they come from the load crossing's destination registers on
+       ``clk_ref``.
+   * - Registers of the clk-side register window (read data, busy, done,
+       result, fault outputs, register words and dirty flags, engine
+       handshake flags, status copies) and the synchronizers and reset
+       synchronizers race with a reset or clock of another domain
+     - mb_clk alone
+     - In the unit alone ``rst_ref_n`` is a port that can assert while the
+       clk side runs. Then the handshake reset clears the crossings under
+       these registers between ``clk`` edges. In mb_top ``rst_ref_n``
+       follows ``rst_clk_n``, so the crossings are cleared only together
+       with these registers. The whole tops do not report it. The
+       synchronizers are listed because they read the other domain by
+       design.

@@ -582,10 +582,13 @@ abort is sent twice. A fault event whose acknowledge was lost in the reset
 is sent again, so mb_flt can count it twice. A register access in the
 first cycle after either reset ends is taken normally.
 
-In a warm reset the core enters reset first, because ``rst_ref_n`` asserts
-asynchronously while ``rst_clk_n`` follows the freeze. A stage run in
-progress can therefore end with ABORTED (``MB_CODE_ABORT_RESET``) while
-``frz`` is high, before the ``clk`` side is reset.
+In a warm reset both sides enter reset at the same ``clk`` edge, because
+``rst_ref_n`` is synchronized from ``rst_clk_n``. A stage run in progress
+gives no result during the freeze, and the core keeps monitoring up to the
+internal reset. The core leaves reset two to three ``clk_ref`` cycles after
+the ``clk`` side, which holds a start meanwhile as described above. A
+core reset that asserts while the ``clk`` side runs happens only where
+mb_clk is used without mb_top.
 
 While a warm reset is entered or held (``frz`` high) the ``clk`` side does
 not forward a fatal clear, because the clear path is retained state.
