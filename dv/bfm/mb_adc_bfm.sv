@@ -135,7 +135,7 @@ module mb_adc_bfm #(
       done <= 1'b0;
       if (start === 1'b1) begin
         if (busy_q) begin
-          overlap_errors++;
+          overlap_errors <= overlap_errors + 1;
           $error("adc: start on channel %0d while a conversion is in flight", chan);
         end
         if ($isunknown(chan) || int'(chan) >= NRAIL) $error("adc: start with channel %0d", chan);
@@ -143,7 +143,7 @@ module mb_adc_bfm #(
         // the digest's timeout is no overlap.
         if (!$isunknown(chan) && int'(chan) < NRAIL && dead[int'(chan)]) begin
           busy_q <= 1'b0;
-          dead_starts++;
+          dead_starts <= dead_starts + 1;
         end else begin
           busy_q <= 1'b1;
         end
@@ -158,10 +158,10 @@ module mb_adc_bfm #(
           done   <= 1'b1;
           data   <= DATA_W'(value);
           busy_q <= 1'b0;
-          conversions++;
+          conversions <= conversions + 1;
           if (rail < NRAIL) begin
-            if (log_count[rail] < MAX_LOG) log_data[rail][log_count[rail]] = value;
-            log_count[rail]++;
+            if (log_count[rail] < MAX_LOG) log_data[rail][log_count[rail]] <= value;
+            log_count[rail] <= log_count[rail] + 1;
           end
         end else begin
           count_q <= count_q - 1;

@@ -167,7 +167,7 @@ module mb_ahb_mem_bfm #(
       burst_beat_q <= 0;
       burst_q      <= BURST_SINGLE;
     end else begin
-      if (phase_q != PHASE_IDLE) busy_cycles++;
+      if (phase_q != PHASE_IDLE) busy_cycles <= busy_cycles + 1;
 
       // protocol on the address phase
       if (phase_q == PHASE_ERR2 && htrans != TRANS_IDLE) begin
@@ -203,7 +203,7 @@ module mb_ahb_mem_bfm #(
           if (waits_left_q != 0) begin
             waits_left_q <= waits_left_q - 1;
           end else begin
-            beats++;
+            beats <= beats + 1;
             phase_q <= PHASE_IDLE;
           end
         end
@@ -224,13 +224,13 @@ module mb_ahb_mem_bfm #(
           burst_q       <= hburst;
           burst_beat_q  <= 1;
           in_burst_q    <= (hburst == BURST_INCR16);
-          if (hburst == BURST_INCR16) bursts++;
-          else singles++;
+          if (hburst == BURST_INCR16) bursts <= bursts + 1;
+          else singles <= singles + 1;
         end else begin
           burst_beat_q <= burst_beat_q + 1;
         end
         if (take_error(haddr)) begin
-          error_responses++;
+          error_responses <= error_responses + 1;
           phase_q <= PHASE_ERR1;
         end else begin
           phase_q      <= PHASE_WAIT;

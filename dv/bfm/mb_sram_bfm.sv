@@ -156,10 +156,10 @@ module mb_sram_bfm #(
       end else if (int'(addr) >= DEPTH) begin
         $error("sram %m: address %0d out of range", addr);
       end else if (we) begin
-        writes++;
+        writes <= writes + 1;
         do_write(int'(addr), wdata, wmask);
       end else begin
-        reads++;
+        reads <= reads + 1;
         rdata <= do_read(int'(addr));
       end
     end else if (cs !== 1'b0 && check_en) begin

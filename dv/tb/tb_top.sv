@@ -209,7 +209,7 @@ module tb_top;
   int unsigned                 iso_violations[MB_NDOM];
 
   for (genvar d = 0; d < MB_NDOM; d++) begin : g_dom
-    always @(posedge clk) iso_violations[d] = iso.violations;
+    always_comb iso_violations[d] = iso.violations;
 
     mb_iso_bfm iso (
         .clk      (clk),

@@ -85,8 +85,8 @@ always @(posedge clk) begin
     if (htrans === 2'b00) ahb_idle++;
     if (hready === 1'b1) begin
       if (ahb_data_phase && hresp === 1'b0) begin
-        ahb_beats++;
-        ahb_last_beat = cycle;
+        ahb_beats <= ahb_beats + 1;
+        ahb_last_beat <= cycle;
       end
       ahb_data_phase = (htrans === 2'b10 || htrans === 2'b11);
       if (ahb_data_phase) ahb_log.push_back('{cycle, haddr, htrans, hburst, ahb_idle});

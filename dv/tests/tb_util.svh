@@ -93,14 +93,14 @@ logic err_n_seen;
 
 always @(posedge clk) begin
   if (err_n_seen === 1'b1 && err_n === 1'b0) begin
-    err_fall_cycle = cycle;
-    err_falls++;
+    err_fall_cycle <= cycle;
+    err_falls <= err_falls + 1;
   end
   if (err_n_seen === 1'b0 && err_n === 1'b1) begin
-    err_rise_cycle = cycle;
-    err_rises++;
+    err_rise_cycle <= cycle;
+    err_rises <= err_rises + 1;
   end
-  err_n_seen = err_n;
+  err_n_seen <= err_n;
 end
 
 // mclk_command(clock, op, period, startup, lock): drives one clock source
@@ -341,9 +341,9 @@ always @(posedge clk) begin
   if (rst_ret_n === 1'b1 && prdata !== '0 &&
       !(psel === 1'b1 && penable === 1'b1 && pwrite === 1'b0 && pready === 1'b1 &&
         pslverr === 1'b0)) begin
-    prdata_violations++;
-    if (prdata_violations <= 4)
+    if (prdata_violations < 4)
       fail($sformatf("prdata_o is 0x%h outside a read that ends", prdata));
+    prdata_violations <= prdata_violations + 1;
   end
 end
 

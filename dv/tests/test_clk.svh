@@ -40,32 +40,32 @@ int unsigned clkm_err_rises;
 logic clkm_fb_seen;
 logic clkm_err_seen;
 
-always @(posedge clk_ref) ref_cycle++;
+always @(posedge clk_ref) ref_cycle <= ref_cycle + 1;
 
 always @(negedge clk_ref) begin
   if (clkm_fb_seen === 1'b1 && fallback_req === 1'b0) begin
-    clkm_fb_fall_ref = ref_cycle;
-    clkm_fb_falls++;
+    clkm_fb_fall_ref <= ref_cycle;
+    clkm_fb_falls <= clkm_fb_falls + 1;
   end
   if (clkm_fb_seen === 1'b0 && fallback_req === 1'b1) begin
-    clkm_fb_rise_ref = ref_cycle;
-    clkm_fb_rises++;
+    clkm_fb_rise_ref <= ref_cycle;
+    clkm_fb_rises <= clkm_fb_rises + 1;
   end
   if (clkm_err_seen === 1'b1 && err_n === 1'b0) begin
-    clkm_err_fall_ref = ref_cycle;
-    clkm_err_falls++;
+    clkm_err_fall_ref <= ref_cycle;
+    clkm_err_falls <= clkm_err_falls + 1;
   end
   if (clkm_err_seen === 1'b0 && err_n === 1'b1) begin
-    clkm_err_rise_ref = ref_cycle;
-    clkm_err_rises++;
+    clkm_err_rise_ref <= ref_cycle;
+    clkm_err_rises <= clkm_err_rises + 1;
   end
-  clkm_fb_seen = fallback_req;
-  clkm_err_seen = err_n;
+  clkm_fb_seen <= fallback_req;
+  clkm_err_seen <= err_n;
 end
 
 // Last rising edge of each monitored clock, as the clk_ref cycle it fell in.
-// An edge that lands exactly on a clk_ref edge is marked, because its cycle
-// then depends on event order.
+// An edge that lands exactly on a clk_ref edge is marked, because the
+// monitor may count it in either cycle.
 longint clkm_last_edge_ref[MB_NCLK];
 bit clkm_last_edge_tied[MB_NCLK];
 longint clkm_lock_rise_ref[MB_NCLK];

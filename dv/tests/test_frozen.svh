@@ -13,8 +13,8 @@ longint unsigned frozen_reset_at;  // first edge with the internal warm reset as
 logic            frozen_reset_q;
 
 always @(posedge clk) begin
-  if (frozen_reset_q === 1'b1 && dut.rst_clk_n === 1'b0) frozen_reset_at = cycle;
-  frozen_reset_q = dut.rst_clk_n;
+  if (frozen_reset_q === 1'b1 && dut.rst_clk_n === 1'b0) frozen_reset_at <= cycle;
+  frozen_reset_q <= dut.rst_clk_n;
 end
 
 // frozen_drive(source, on): forces one fatal source's event, cause, code and item

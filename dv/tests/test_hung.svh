@@ -15,11 +15,11 @@ int unsigned     hung_starts    [MB_NUM_ENG];  // starts issued while held busy
 for (genvar e = 0; e < MB_NUM_ENG; e++) begin : g_hung
   always @(posedge clk) begin
     if (hung_arm[e] && dut.eng_abort[e] === 1'b1) begin
-      hung_arm[e] = 1'b0;
-      hung_abort_at[e] = cycle;
-      hung_hold[e] = 1'b1;
+      hung_arm[e] <= 1'b0;
+      hung_abort_at[e] <= cycle;
+      hung_hold[e] <= 1'b1;
     end
-    if (hung_hold[e] && dut.eng_start[e] === 1'b1) hung_starts[e]++;
+    if (hung_hold[e] && dut.eng_start[e] === 1'b1) hung_starts[e] <= hung_starts[e] + 1;
   end
 
   always @(hung_hold[e]) begin
@@ -77,10 +77,12 @@ logic [MB_NDOM-1:0] hung_iso_q;
 
 always @(posedge clk) begin
   if (rst_ret_n === 1'b1) begin
-    for (int d = 0; d < MB_NDOM; d++) if (iso_req[d] === 1'b1 && hung_iso_q[d] !== 1'b1) hung_iso_rises++;
-    if (htrans !== 2'b00) hung_ahb_cycles++;
+    logic [MB_NDOM-1:0] rose;
+    for (int d = 0; d < MB_NDOM; d++) rose[d] = iso_req[d] === 1'b1 && hung_iso_q[d] !== 1'b1;
+    hung_iso_rises <= hung_iso_rises + $countones(rose);
+    if (htrans !== 2'b00) hung_ahb_cycles <= hung_ahb_cycles + 1;
   end
-  hung_iso_q = iso_req;
+  hung_iso_q <= iso_req;
 end
 
 // SLICES ON A HUNG ENGINE
@@ -96,8 +98,8 @@ logic                hung_win_q;
 
 always @(posedge clk) begin
   if (hung_slice_watch) begin
-    if (rts_win === 1'b1 && hung_win_q !== 1'b1) hung_win_open = cycle;
-    if (rts_win !== 1'b1 && hung_win_q === 1'b1) hung_win_close = cycle;
+    if (rts_win === 1'b1 && hung_win_q !== 1'b1) hung_win_open <= cycle;
+    if (rts_win !== 1'b1 && hung_win_q === 1'b1) hung_win_close <= cycle;
     if (dut.rts_req === 1'b1 && hung_req_q !== 1'b1) hung_req_rises.push_back(cycle);
     if (dut.rts_gnt === 1'b1) hung_grants.push_back(cycle);
     if (dut.rts_done === 1'b1) begin
@@ -105,8 +107,8 @@ always @(posedge clk) begin
       hung_results.push_back(dut.rts_result);
     end
   end
-  hung_req_q = dut.rts_req;
-  hung_win_q = rts_win;
+  hung_req_q <= dut.rts_req;
+  hung_win_q <= rts_win;
 end
 
 task automatic hung_slice_clear();

@@ -62,11 +62,11 @@ longint unsigned full_release_cycle;
 longint unsigned full_done_rise;
 logic            full_done_seen;
 
-always @(posedge rst_ret_n) full_release_cycle = cycle;
+always @(posedge rst_ret_n) full_release_cycle <= cycle;
 
 always @(posedge clk) begin
-  if (post_done === 1'b1 && full_done_seen !== 1'b1) full_done_rise = cycle;
-  full_done_seen = post_done;
+  if (post_done === 1'b1 && full_done_seen !== 1'b1) full_done_rise <= cycle;
+  full_done_seen <= post_done;
 end
 
 // CLOCK SOURCES

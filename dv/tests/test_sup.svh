@@ -791,8 +791,8 @@ endtask
 longint unsigned rst_ret_rise_cycle;
 longint unsigned rst_rise_cycle;
 
-always @(posedge rst_ret_n) rst_ret_rise_cycle = cycle;
-always @(posedge rst_n) rst_rise_cycle = cycle;
+always @(posedge rst_ret_n) rst_ret_rise_cycle <= cycle;
+always @(posedge rst_n) rst_rise_cycle <= cycle;
 
 task automatic sup_wait_recorded(input string what);
   logic [31:0] data;
