@@ -12,6 +12,7 @@ module mb_iso_bfm (
   bit          never_ack;  // acknowledge never rises
   bit          forced;  // acknowledge held high at the port, unseen by the exit rule
   int unsigned late_delay;  // nonzero: rise this many cycles after every request rise, withdrawn or not
+  bit          reset_excused;  // a request seen high while this is set owes no domain reset
 
   // FIGURES
   int unsigned requests;
@@ -34,6 +35,10 @@ module mb_iso_bfm (
   // the forced value after the release until it is next assigned.
   task automatic set_forced(input bit on);
     forced = on;
+  endtask
+
+  task automatic set_reset_excused(input bit on);
+    reset_excused = on;
   endtask
 
   // set_late(cycles): the acknowledge of every request comes after this many
@@ -108,16 +113,17 @@ module mb_iso_bfm (
       // seen a domain reset by then, while a request withdrawn earlier owes none
       iso_q <= iso_req === 1'b1 || ack_q === 1'b1;
       if ((iso_req === 1'b1 || ack_q === 1'b1) && !iso_q) begin
-        requests++;
+        requests <= requests + 1;
         reset_cycles = 0;
         acked = 1'b0;
       end
       if (clamp === 1'b1) acked = 1'b1;
+      if (reset_excused && iso_req === 1'b1) reset_cycles = 1;
       if ((iso_req === 1'b1 || ack_q === 1'b1) && dom_rst_n === 1'b0) reset_cycles++;
       if (iso_req !== 1'b1 && ack_q !== 1'b1 && iso_q) begin
-        releases++;
+        releases <= releases + 1;
         if (acked && reset_cycles == 0) begin
-          violations++;
+          violations <= violations + 1;
           $error("iso %m: isolation released without a domain reset");
         end
       end

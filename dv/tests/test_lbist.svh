@@ -183,11 +183,8 @@ for (genvar d = 0; d < MB_NDOM; d++) begin : g_lbt_dom
   always @(lbt_ack_force[d]) g_dom[d].iso.set_forced(lbt_ack_force[d]);
 
   // The responder counts every release without a domain reset as a violation,
-  // but a request withdrawn before its acknowledge owes no reset. Its reset
-  // count is set again each cycle because it clears the count at every request.
-  always @(posedge clk) begin
-    if (lbt_reset_excuse[d] && iso_req[d] === 1'b1) g_dom[d].iso.reset_cycles = 1;
-  end
+  // but a request withdrawn before its acknowledge owes no reset.
+  always @(lbt_reset_excuse[d]) g_dom[d].iso.set_reset_excused(lbt_reset_excuse[d]);
 end
 
 // CASES AND PROGRAMMING
