@@ -1,4 +1,6 @@
-module mb_top_chk (
+module mb_top_chk #(
+    parameter int NUM_WIN = 10
+) (
     input logic        clk,
     input logic        rst_ret_n,
     input logic        rst_ret_clk_n,
@@ -6,7 +8,7 @@ module mb_top_chk (
     input logic        psel,
     input logic        pwrite,
     input logic [ 2:0] pprot,
-    input logic [ 9:0] rb_sel,
+    input logic [NUM_WIN-1:0] rb_sel,
     input logic        rb_wr,
     input logic        run_req,
     input logic        chk_req,
@@ -91,7 +93,9 @@ module mb_top_chk (
 
 endmodule
 
-bind mb_top mb_top_chk u_top_chk (
+bind mb_top mb_top_chk #(
+    .NUM_WIN(MB_NUM_WIN)
+) u_top_chk (
     .clk          (clk),
     .rst_ret_n    (rst_ret_n),
     .rst_ret_clk_n(rst_ret_clk_n),
