@@ -17,7 +17,7 @@ KNOWN_FAIL := dv/tests/known_fail.txt
 BUILDS := 0 1
 TOP_SIM = $(call sim_cmd,-f $(RTL_LIST) -f $(TB_LIST),tb_top) +PYTHON=$(PYTHON_RUN)
 
-.PHONY: check lint elab test unit budget mutants mutants-equiv synth gate pnr pnr-top golden fault-coverage clean
+.PHONY: check lint lint-tb elab test unit budget mutants mutants-equiv synth gate pnr pnr-top golden fault-coverage clean
 
 check: lint elab test unit budget formal formal-sim mutants coverage
 
@@ -37,6 +37,23 @@ lint:
 	done
 	@echo "register header"
 	@$(CC) -std=c99 -Wall -Werror -fsyntax-only sw/check_regs.c
+
+# TESTBENCH LINT
+# Verilator -Wall over the whole testbench of each build, with the options of
+# the coverage build. The search for duplicate logic stays off, as there:
+# with it the lint had not ended after 30 minutes. Waivers are in dv/lint.vlt.
+LINT_TB_FLAGS := --lint-only -Wall --timing --assert --timescale 1ns/1ps \
+  --x-assign unique --x-initial unique -fno-dedup
+
+lint-tb:
+	@mkdir -p $(BUILD)/lint
+	@for b in $(BUILDS); do \
+	  echo "verilator -Wall, testbench of build $$b"; \
+	  $(VERILATOR) $(LINT_TB_FLAGS) rtl/lint.vlt dv/lint.vlt $(call COV_FILES_tb_top,$$b) \
+	    --top-module tb_top -Mdir $(BUILD)/lint/tb.b$$b > $(BUILD)/lint/tb.b$$b.log 2>&1; status=$$?; \
+	  if [ $$status -ne 0 ] || grep -q '%\(Warning\|Error\)' $(BUILD)/lint/tb.b$$b.log; then \
+	    cat $(BUILD)/lint/tb.b$$b.log; exit 1; fi; \
+	done
 
 # STRUCTURE
 elab:
