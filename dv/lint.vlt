@@ -67,3 +67,8 @@ lint_off -rule BLKSEQ -file "dv/tests/test_clk.svh" -lines 70-82
 lint_off -rule UNUSEDLOOP -file "dv/tests/*"
 lint_off -rule WAITCONST -file "dv/tests/*"
 lint_off -rule WAITCONST -file "rtl/mb_top.v"
+
+// Counts of the hung engine's quiet window, which the test clears at a clock
+// edge. A nonblocking count would land after that clear and add the edge's
+// request to the quiet window, where the test counts it with the phase before.
+lint_off -rule BLKSEQ -file "dv/tests/test_hung.svh" -lines 78-84

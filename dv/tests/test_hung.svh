@@ -77,12 +77,10 @@ logic [MB_NDOM-1:0] hung_iso_q;
 
 always @(posedge clk) begin
   if (rst_ret_n === 1'b1) begin
-    logic [MB_NDOM-1:0] rose;
-    for (int d = 0; d < MB_NDOM; d++) rose[d] = iso_req[d] === 1'b1 && hung_iso_q[d] !== 1'b1;
-    hung_iso_rises <= hung_iso_rises + $countones(rose);
-    if (htrans !== 2'b00) hung_ahb_cycles <= hung_ahb_cycles + 1;
+    for (int d = 0; d < MB_NDOM; d++) if (iso_req[d] === 1'b1 && hung_iso_q[d] !== 1'b1) hung_iso_rises++;
+    if (htrans !== 2'b00) hung_ahb_cycles++;
   end
-  hung_iso_q <= iso_req;
+  hung_iso_q = iso_req;
 end
 
 // SLICES ON A HUNG ENGINE
