@@ -166,8 +166,9 @@ The resets are distributed as follows:
   synchronized in each domain (``rst_ret_clk_n`` from mb_rst_ctrl,
   ``rst_ret_ref_n`` from a reset synchronizer in mb_top).
 - ``rst_n`` enters only mb_rst_ctrl, through a two-flop synchronizer. The
-  internal warm reset ``rst_clk_n`` is a flop of the reset controller, so
-  it asserts and releases at ``clk`` edges, two cycles after the freeze.
+  internal warm reset ``rst_clk_n`` is a flop of the reset controller. It
+  asserts two cycles after the freeze rises and releases one cycle before
+  the freeze falls, both at ``clk`` edges.
 - ``rst_ref_n`` is ``rst_clk_n`` through a reset synchronizer on
   ``clk_ref``. The core therefore enters a warm reset at the ``clk`` edge
   at which the ``clk`` side does, and leaves it two to three ``clk_ref``
