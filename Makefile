@@ -19,7 +19,7 @@ TOP_SIM = $(call sim_cmd,-f $(RTL_LIST) -f $(TB_LIST),tb_top) +PYTHON=$(PYTHON_R
 
 .PHONY: check lint lint-tb elab test unit budget mutants mutants-equiv synth gate pnr pnr-top golden fault-coverage clean
 
-check: lint elab test unit budget formal formal-sim mutants coverage
+check: lint lint-tb elab test unit budget formal formal-sim mutants coverage
 
 # LINT
 lint:
