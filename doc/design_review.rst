@@ -356,4 +356,5 @@ have their reasons in that table.
        instead of ``rst_n``. Core and handshake enter reset at the ``clk``
        edge at which the clk-side registers do, and the core keeps
        monitoring through the freeze.
-     - ``clk_warm_order`` (both builds), ``clk_warm``
+     - ``clk_warm_order`` (both builds), ``clk_warm``; the reset-order
+       assertion of the clock monitor checker

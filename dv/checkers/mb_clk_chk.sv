@@ -60,9 +60,19 @@ module mb_clk_chk #(
   a_cause_with_cfg_evt :
   assert property (@(posedge clk) disable iff (!rst_clk_n) flt_evt_o[2] |-> flt_cause_o[2]);
 
+  // RESET ORDER
+  // In mb_top the reference reset is synchronized from rst_clk_n. It must
+  // never assert while rst_clk_n is high, or it clears the handshake under
+  // the running clk-side registers.
+  always @(negedge rst_ref_n) begin
+    a_ref_reset_with_clk :
+    assert (rst_clk_n !== 1'b1)
+    else $error("clk_ref reset asserted while rst_clk_n is high");
+  end
+
   // CORE INVARIANTS
-  // The reference reset is synchronized from the AND of both resets. In a
-  // two-state simulator that AND can start low with no falling edge, and
+  // The reference reset is synchronized from rst_clk_n. In a two-state
+  // simulator that reset can start low with no falling edge, and
   // then the synchronizer and the core flops keep their random values until
   // the first clk_ref edge. The core checks start once the synchronized
   // reset has been seen low. The flag has a declared initial value because
