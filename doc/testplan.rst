@@ -494,6 +494,12 @@ scheduler tests is because the small build has no scheduler.
        ``clk_ref`` fatal flop and ``err_n_o`` survive, and the clear
        releases the error afterwards. Both builds.
      - R2-3; Clock monitor, Resets
+   * - ``clk_warm_order``
+     - A warm reset lands while a stage waits on a lock. Up to the internal
+       warm reset the handshake stays out of reset, ``fallback_req_o``
+       stays low and no stage result comes back, and after it the core and
+       the registers are in their reset state. Both builds.
+     - X-1; Clock monitor, Resets
    * - ``clk_config``
      - Reset values of the clock plan, global and per-clock configuration
        errors with the lowest clock named, the stage watchdog counted in
