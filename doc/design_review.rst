@@ -1,5 +1,6 @@
 Design review
-======
+=============
+
 The plan was reviewed before any RTL was written, by reviewers who had no
 part in it and saw only the requirements and the plan. A second review of
 the plan added six cases later, and a third review read the landed RTL
