@@ -13,4 +13,9 @@
 `define MB_TGT_W 4
 `define MB_REP_WORD_W 42
 
+// COUNTS
+`define MB_NUM_STAGES 5
+`define MB_NUM_ENG 5
+`define MB_NUM_SRC 16
+
 `endif
