@@ -1,5 +1,7 @@
 // Shared codes, fault sources and register windows of Macon-BIST.
 
+`include "mb_widths.vh"
+
 // UNIT CODES
 localparam [3:0] MB_UNIT_NONE  = 4'd0;
 localparam [3:0] MB_UNIT_REG   = 4'd1;
@@ -13,7 +15,7 @@ localparam [3:0] MB_UNIT_CRC   = 4'd8;
 localparam [3:0] MB_UNIT_RTS   = 4'd9;
 
 // STAGES
-localparam integer MB_NUM_STAGES = 5;
+localparam integer MB_NUM_STAGES = `MB_NUM_STAGES;
 localparam [2:0] MB_STG_SUP   = 3'd0;
 localparam [2:0] MB_STG_CLK   = 3'd1;
 localparam [2:0] MB_STG_MEM   = 3'd2;
@@ -30,7 +32,7 @@ localparam [2:0] MB_ST_SKIPPED  = 3'd4;
 localparam [2:0] MB_ST_ABORTED  = 3'd5;
 
 // RESULT WORD {status, unit, code, item}
-localparam integer MB_RES_W   = 23;
+localparam integer MB_RES_W   = `MB_RES_W;
 localparam integer MB_RES_ST  = 20;  // status at [22:20]
 localparam integer MB_RES_UN  = 16;  // unit at [19:16]
 localparam integer MB_RES_CD  = 8;   // code at [15:8]
@@ -79,7 +81,7 @@ localparam [7:0] MB_CODE_IMG_CFG      = 8'h52;
 localparam [7:0] MB_CODE_RTS_PERIOD   = 8'h60;
 
 // FAULT SOURCES
-localparam integer MB_NUM_SRC        = 16;
+localparam integer MB_NUM_SRC        = `MB_NUM_SRC;
 localparam integer MB_SRC_ACCESS     = 0;
 localparam integer MB_SRC_BUSY       = 1;
 localparam integer MB_SRC_WDOG       = 2;
@@ -110,14 +112,14 @@ localparam [3:0] MB_TGT_SCHED   = 4'd4;
 localparam [3:0] MB_TGT_REPLOAD = 4'd5;
 
 // ENGINE MODE WORD
-localparam integer MB_MODE_W     = 8;
+localparam integer MB_MODE_W     = `MB_MODE_W;
 localparam [1:0] MB_OWN_NONE    = 2'd0;
 localparam [1:0] MB_OWN_POST    = 2'd1;
 localparam [1:0] MB_OWN_SW      = 2'd2;
 localparam [1:0] MB_OWN_SLICE   = 2'd3;
 
 // ENGINES OF THE RUN ARBITER
-localparam integer MB_NUM_ENG   = 5;
+localparam integer MB_NUM_ENG   = `MB_NUM_ENG;
 localparam integer MB_ENG_SUP   = 0;
 localparam integer MB_ENG_CLK   = 1;
 localparam integer MB_ENG_MBIST = 2;
