@@ -35,5 +35,6 @@ rtl/units/mb_lbist_cfg.v
 rtl/units/mb_lbist_scan.v
 rtl/units/mb_lbist_ctrl.v
 rtl/units/mb_lbist.v
+rtl/units/mb_rts_count.v
 rtl/units/mb_rts.v
 rtl/mb_top.v
