@@ -1,46 +1,47 @@
 // Run-time scheduler placing test slices into the radar's idle windows.
+`include "mb_widths.vh"
 module mb_rts #(
     parameter integer NDOM   = 4,
     parameter integer NMEM   = 16,
     parameter integer MEM_AW = 12
 ) (
-    input  wire               clk,
-    input  wire               rst_clk_n,
-    input  wire               frz,
+    input  wire                            clk,
+    input  wire                            rst_clk_n,
+    input  wire                            frz,
     // register window 9
-    input  wire               rb_sel_i,
-    input  wire [       11:0] rb_addr_i,
-    input  wire [       31:0] rb_wdata_i,
-    input  wire               rb_wr_i,
-    input  wire               rb_rd_i,
-    output wire [       31:0] rb_rdata_o,
-    output wire               rb_err_o,
+    input  wire                            rb_sel_i,
+    input  wire [                    11:0] rb_addr_i,
+    input  wire [                    31:0] rb_wdata_i,
+    input  wire                            rb_wr_i,
+    input  wire                            rb_rd_i,
+    output wire [                    31:0] rb_rdata_o,
+    output wire                            rb_err_o,
     // radar window
-    input  wire               rts_win_i,
-    output wire               rts_busy_o,
+    input  wire                            rts_win_i,
+    output wire                            rts_busy_o,
     // run arbiter
-    input  wire               sched_en_i,
-    output wire               rts_req_o,
-    output wire               rts_eng_o,
-    output wire [        5:0] rts_mode_o,
-    input  wire               rts_gnt_i,
-    input  wire               rts_done_i,
-    input  wire [       22:0] rts_result_i,
+    input  wire                            sched_en_i,
+    output wire                            rts_req_o,
+    output wire                            rts_eng_o,
+    output wire [`MB_MODE_W-`MB_OWN_W-1:0] rts_mode_o,
+    input  wire                            rts_gnt_i,
+    input  wire                            rts_done_i,
+    input  wire [           `MB_RES_W-1:0] rts_result_i,
     // logic slice
-    output wire [        1:0] slice_dom_o,
-    output wire [        1:0] slice_seg_o,
-    input  wire [        3:0] svc_mask_i,
-    input  wire [10*NDOM-1:0] lane_state_i,
+    output wire [                     1:0] slice_dom_o,
+    output wire [                     1:0] slice_seg_o,
+    input  wire [                     3:0] svc_mask_i,
+    input  wire [             10*NDOM-1:0] lane_state_i,
     // memory slice
-    output wire [        3:0] slice_mem_o,
-    output wire [       12:0] slice_words_o,
-    output wire [ MEM_AW-1:0] slice_addr_o,
-    input  wire [ MEM_AW-1:0] slice_next_addr_i,
+    output wire [                     3:0] slice_mem_o,
+    output wire [                    12:0] slice_words_o,
+    output wire [              MEM_AW-1:0] slice_addr_o,
+    input  wire [              MEM_AW-1:0] slice_next_addr_i,
     // fault source RTS_PERIOD
-    output wire               flt_evt_o,
-    output wire               flt_cause_o,
-    output wire [        7:0] flt_code_o,
-    output wire [        7:0] flt_item_o
+    output wire                            flt_evt_o,
+    output wire                            flt_cause_o,
+    output wire [          `MB_CODE_W-1:0] flt_code_o,
+    output wire [          `MB_ITEM_W-1:0] flt_item_o
 );
 
   // The shared table is included whole and each unit uses a few entries.
@@ -63,8 +64,6 @@ module mb_rts #(
   localparam integer AGE_W = 16;
   localparam integer PRE_W = 24;
   localparam integer CNT_W = 32;
-  localparam integer HALF_W = CNT_W / 2;
-  localparam [HALF_W-1:0] HALF_LAST = {{(HALF_W - 1) {1'b1}}, 1'b0};  // low half one step from wrapping
   localparam integer MEM_IDX_W = 4;
   localparam integer WORDS_W = 13;
   localparam integer STATE_W = 2 * MEM_AW;  // {words passed, resume address}
@@ -149,8 +148,6 @@ module mb_rts #(
   reg     [           AGE_W-1:0] rts_period_q;
   reg     [           ITEMS-1:0] rts_covered_q;
   reg     [           ITEMS-1:0] rts_late_q;
-  reg     [           CNT_W-1:0] rts_slices_q;
-  reg     [           CNT_W-1:0] rts_preempts_q;
   reg     [        MB_RES_W-1:0] rts_last_res_q;
   reg     [          ITEM_W-1:0] rts_last_item_q;
   reg                            rts_last_valid_q;
@@ -417,36 +414,18 @@ module mb_rts #(
 
   // BUSY AND COUNTS
   // Counts step one cycle after their event to keep the 32-bit carry off the
-  // handshake inputs. Each count also keeps a flop set while its low half is
-  // all ones, so the upper half steps without waiting for the lower carry.
+  // handshake inputs.
   reg rts_slice_evt_q;
   reg rts_preempt_evt_q;
-  reg rts_slices_wrap_q;
-  reg rts_preempts_wrap_q;
-
-  // Next {wrap flag, count} of a split count
-  function [CNT_W:0] split_count;
-    input [CNT_W-1:0] count;
-    input wrap;
-    begin
-      split_count[HALF_W-1:0] = count[HALF_W-1:0] + 1'b1;
-      split_count[CNT_W-1:HALF_W] = wrap ? count[CNT_W-1:HALF_W] + 1'b1 : count[CNT_W-1:HALF_W];
-      split_count[CNT_W] = count[HALF_W-1:0] == HALF_LAST;
-    end
-  endfunction
 
   always @(posedge clk or negedge rst_clk_n) begin
     if (!rst_clk_n) begin
-      rts_busy_q          <= 1'b0;
-      rts_slice_evt_q     <= 1'b0;
-      rts_preempt_evt_q   <= 1'b0;
-      rts_slices_q        <= {CNT_W{1'b0}};
-      rts_slices_wrap_q   <= 1'b0;
-      rts_preempts_q      <= {CNT_W{1'b0}};
-      rts_preempts_wrap_q <= 1'b0;
-      rts_last_res_q      <= {MB_RES_W{1'b0}};
-      rts_last_item_q     <= {ITEM_W{1'b0}};
-      rts_last_valid_q    <= 1'b0;
+      rts_busy_q        <= 1'b0;
+      rts_slice_evt_q   <= 1'b0;
+      rts_preempt_evt_q <= 1'b0;
+      rts_last_res_q    <= {MB_RES_W{1'b0}};
+      rts_last_item_q   <= {ITEM_W{1'b0}};
+      rts_last_valid_q  <= 1'b0;
     end else begin
       if (rts_gnt_i) begin
         rts_busy_q <= 1'b1;
@@ -455,12 +434,6 @@ module mb_rts #(
       end
       rts_slice_evt_q   <= rts_gnt_i;
       rts_preempt_evt_q <= rts_done_i && (rts_result_i[MB_RES_ST+:3] == MB_ST_ABORTED);
-      if (rts_slice_evt_q) begin
-        {rts_slices_wrap_q, rts_slices_q} <= split_count(rts_slices_q, rts_slices_wrap_q);
-      end
-      if (rts_preempt_evt_q) begin
-        {rts_preempts_wrap_q, rts_preempts_q} <= split_count(rts_preempts_q, rts_preempts_wrap_q);
-      end
       if (rts_done_i) begin
         rts_last_res_q   <= rts_result_i;
         rts_last_item_q  <= rts_item_q;
@@ -468,6 +441,27 @@ module mb_rts #(
       end
     end
   end
+
+  wire [CNT_W-1:0] rts_slices;
+  wire [CNT_W-1:0] rts_preempts;
+
+  mb_rts_count #(
+      .WIDTH(CNT_W)
+  ) u_slice_count (
+      .clk    (clk),
+      .rst_n  (rst_clk_n),
+      .step_i (rts_slice_evt_q),
+      .count_o(rts_slices)
+  );
+
+  mb_rts_count #(
+      .WIDTH(CNT_W)
+  ) u_preempt_count (
+      .clk    (clk),
+      .rst_n  (rst_clk_n),
+      .step_i (rts_preempt_evt_q),
+      .count_o(rts_preempts)
+  );
 
   // PRESCALER
   wire tick = sched_en_i && (rts_pre_q == {PRE_W{1'b0}});
@@ -596,8 +590,8 @@ module mb_rts #(
           rts_rdata_d[24+:ITEM_W] = rts_last_item_q;
           rts_rdata_d[31] = rts_last_valid_q;
         end
-        WORD_SLICES:    rts_rdata_d = rts_slices_q;
-        WORD_PREEMPTS:  rts_rdata_d = rts_preempts_q;
+        WORD_SLICES:    rts_rdata_d = rts_slices;
+        WORD_PREEMPTS:  rts_rdata_d = rts_preempts;
         WORD_COVERED:   rts_rdata_d = rts_covered_q;
         WORD_LATE:      rts_rdata_d = rts_late_q;
         default:        rts_rdata_d = 32'h0000_0000;
