@@ -92,9 +92,13 @@ def shuf(items, count, seed):
     data = "\n".join("%s:%d:%s" % item for item in items) + "\n"
     source = subprocess.run(["sh", "-c", "yes %s | head -c 65536" % seed],
                             capture_output=True, check=True).stdout
-    with open("/tmp/mutant_seed.bin", "wb") as handle:
+    # The random source goes into this checkout's build folder, never a shared one.
+    build = os.environ.get("BUILD", "build")
+    os.makedirs(build, exist_ok=True)
+    random_source = os.path.join(build, "mutant_seed.bin")
+    with open(random_source, "wb") as handle:
         handle.write(source)
-    out = subprocess.run(["shuf", "-n", str(count), "--random-source=/tmp/mutant_seed.bin"],
+    out = subprocess.run(["shuf", "-n", str(count), "--random-source=" + random_source],
                          input=data.encode(), capture_output=True, check=True).stdout.decode()
     picked = []
     for line in out.split():
