@@ -9,6 +9,7 @@ read_slang -D FORMAL -I . --top mb_fv_col_log mb_ram_rf.v mb_col_log.v mb_fv_col
 prep -top mb_fv_col_log
 
 [files]
+rtl/include/mb_widths.vh
 rtl/include/mb_defs.vh
 rtl/units/mb_ram_rf.v
 rtl/units/mb_col_log.v

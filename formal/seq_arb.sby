@@ -18,6 +18,7 @@ setundef -anyseq
 opt -fast
 
 [files]
+rtl/include/mb_widths.vh
 rtl/include/mb_defs.vh
 rtl/units/mb_sync2.v
 rtl/units/mb_rst_sync.v
