@@ -1,27 +1,28 @@
 // Fault collector driving the safety error output and the interrupt.
+`include "mb_widths.vh"
 module mb_flt (
-    input  wire         clk,
-    input  wire         rst_clk_n,
-    input  wire         rst_ret_clk_n,
-    input  wire         frz,
+    input  wire                              clk,
+    input  wire                              rst_clk_n,
+    input  wire                              rst_ret_clk_n,
+    input  wire                              frz,
     // register bus
-    input  wire         rb_sel_i,
-    input  wire [ 11:0] rb_addr_i,
-    input  wire [ 31:0] rb_wdata_i,
-    input  wire         rb_wr_i,
-    input  wire         rb_rd_i,
-    output wire [ 31:0] rb_rdata_o,
-    output wire         rb_err_o,
+    input  wire                              rb_sel_i,
+    input  wire [                      11:0] rb_addr_i,
+    input  wire [                      31:0] rb_wdata_i,
+    input  wire                              rb_wr_i,
+    input  wire                              rb_rd_i,
+    output wire [                      31:0] rb_rdata_o,
+    output wire                              rb_err_o,
     // fault sources
-    input  wire [ 15:0] flt_evt_i,
-    input  wire [ 15:0] flt_cause_i,
-    input  wire [127:0] flt_code_i,
-    input  wire [127:0] flt_item_i,
-    input  wire         reg_irq_i,
+    input  wire [                      15:0] flt_evt_i,
+    input  wire [                      15:0] flt_cause_i,
+    input  wire [`MB_NUM_SRC*`MB_CODE_W-1:0] flt_code_i,
+    input  wire [`MB_NUM_SRC*`MB_ITEM_W-1:0] flt_item_i,
+    input  wire                              reg_irq_i,
     // outputs
-    output wire         flt_err_n_o,
-    output wire         irq_o,
-    output wire         flt_clk_clr_o
+    output wire                              flt_err_n_o,
+    output wire                              irq_o,
+    output wire                              flt_clk_clr_o
 );
 
   // The shared table is included whole and each unit uses a few entries.
