@@ -1,26 +1,27 @@
 // Retained result bank of the power-on test, kept through a warm reset.
+`include "mb_widths.vh"
 module mb_reg_bank (
-    input  wire        clk,
-    input  wire        rst_ret_clk_n,
-    input  wire        frz,
-    input  wire        clr_i,
-    input  wire        post_begin_i,
-    input  wire        rec_wr_i,
-    input  wire [ 2:0] rec_stage_i,
-    input  wire [22:0] rec_res_i,
-    input  wire        fail_wr_i,
-    input  wire [ 2:0] fail_stage_i,
-    input  wire [22:0] fail_res_i,
-    input  wire        pend_wr_i,
-    input  wire [22:0] pend_res_i,
-    input  wire        abort_wr_i,
-    input  wire [ 2:0] abort_stage_i,
-    input  wire [ 7:0] abort_code_i,
-    input  wire [ 2:0] cur_stage_i,
-    input  wire        post_end_i,
-    input  wire [ 5:0] rd_word_i,
-    output reg  [31:0] rd_data_o,
-    output wire        bank_ready_o
+    input  wire                  clk,
+    input  wire                  rst_ret_clk_n,
+    input  wire                  frz,
+    input  wire                  clr_i,
+    input  wire                  post_begin_i,
+    input  wire                  rec_wr_i,
+    input  wire [ `MB_STG_W-1:0] rec_stage_i,
+    input  wire [ `MB_RES_W-1:0] rec_res_i,
+    input  wire                  fail_wr_i,
+    input  wire [ `MB_STG_W-1:0] fail_stage_i,
+    input  wire [ `MB_RES_W-1:0] fail_res_i,
+    input  wire                  pend_wr_i,
+    input  wire [ `MB_RES_W-1:0] pend_res_i,
+    input  wire                  abort_wr_i,
+    input  wire [ `MB_STG_W-1:0] abort_stage_i,
+    input  wire [`MB_CODE_W-1:0] abort_code_i,
+    input  wire [ `MB_STG_W-1:0] cur_stage_i,
+    input  wire                  post_end_i,
+    input  wire [           5:0] rd_word_i,
+    output reg  [          31:0] rd_data_o,
+    output wire                  bank_ready_o
 );
 
   // The shared table is included whole and each unit uses a few entries.
