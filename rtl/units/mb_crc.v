@@ -1,8 +1,6 @@
 // AHB-Lite boot-image reader with a CRC-32 trailer check.
-module mb_crc #(
-    parameter integer MODE_W   = 8,
-    parameter integer RESULT_W = 23
-) (
+`include "mb_widths.vh"
+module mb_crc (
     input wire clk,
     input wire rst_clk_n,
     input wire frz,
@@ -17,21 +15,21 @@ module mb_crc #(
     output wire        rb_err_o,
 
     // engine handshake
-    input  wire                start_i,
+    input  wire                  start_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // The owner field does not change how the image is read.
-    input  wire [  MODE_W-1:0] mode_i,
+    input  wire [`MB_MODE_W-1:0] mode_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire                abort_i,
-    output reg                 busy_o,
-    output reg                 done_o,
-    output reg  [RESULT_W-1:0] result_o,
+    input  wire                  abort_i,
+    output reg                   busy_o,
+    output reg                   done_o,
+    output reg  [ `MB_RES_W-1:0] result_o,
 
     // fault sources, bit 0 MB_SRC_IMG and bit 1 MB_SRC_IMG_CFG
-    output reg  [ 1:0] flt_evt_o,
-    output wire [ 1:0] flt_cause_o,
-    output reg  [15:0] flt_code_o,
-    output wire [15:0] flt_item_o,
+    output reg  [             1:0] flt_evt_o,
+    output wire [             1:0] flt_cause_o,
+    output reg  [2*`MB_CODE_W-1:0] flt_code_o,
+    output wire [2*`MB_ITEM_W-1:0] flt_item_o,
 
     // AHB-Lite master
     output wire [31:0] haddr_o,
@@ -233,7 +231,7 @@ module mb_crc #(
       crc_run_q <= 1'b0;
       busy_o    <= 1'b0;
       done_o    <= 1'b0;
-      result_o  <= {RESULT_W{1'b0}};
+      result_o  <= {MB_RES_W{1'b0}};
       flt_evt_o <= 2'b00;
       flt_code_o <= 16'h0000;
     end else begin
