@@ -7,6 +7,7 @@ rtl/units/mb_reg_bank.v
 rtl/units/mb_reg.v
 rtl/units/mb_flt.v
 rtl/units/mb_seq_arb.v
+rtl/units/mb_seq_stage.v
 rtl/units/mb_seq_post.v
 rtl/units/mb_seq.v
 rtl/units/mb_crc.v
