@@ -1,44 +1,45 @@
 // Power-on test stage walker with watchdogs and in-order records.
+`include "mb_widths.vh"
 module mb_seq_post (
-    input  wire         clk,
-    input  wire         rst_clk_n,
-    input  wire         frz,
-    input  wire [  4:0] stg_en_i,
-    input  wire [ 14:0] stg_parent_i,
-    input  wire [119:0] wdog_limit_i,
-    input  wire         post_grant_i,
-    input  wire [  9:0] owner_i,
-    input  wire [  4:0] busy_i,
-    input  wire [  4:0] hung_i,
-    input  wire [  4:0] done_i,
-    input  wire [114:0] result_i,
-    input  wire         sup_evt_i,
-    input  wire         clk_evt_i,
-    input  wire         run_stop_i,
-    output reg          post_active_o,
-    output reg  [  4:0] post_start_o,
-    output reg  [  4:0] post_abort_o,
-    output reg  [  4:0] post_hung_o,
-    output reg          post_begin_o,
-    output reg          rec_wr_o,
-    output reg  [  2:0] rec_stage_o,
-    output reg  [ 22:0] rec_res_o,
-    output reg          fail_wr_o,
-    output reg  [  2:0] fail_stage_o,
-    output reg  [ 22:0] fail_res_o,
-    output reg          pend_wr_o,
-    output reg  [ 22:0] pend_res_o,
-    output reg          abort_wr_o,
-    output reg  [  2:0] abort_stage_o,
-    output reg  [  7:0] abort_code_o,
-    output reg  [  2:0] cur_stage_o,
-    output reg  [  4:0] rec_mask_o,
-    output reg          post_end_o,
-    output reg          post_done_o,
-    output reg          post_pass_o,
-    output reg          clk_degraded_o,
-    output reg          wdog_evt_o,
-    output reg  [  7:0] wdog_item_o
+    input  wire                                clk,
+    input  wire                                rst_clk_n,
+    input  wire                                frz,
+    input  wire [                         4:0] stg_en_i,
+    input  wire [`MB_NUM_STAGES*`MB_STG_W-1:0] stg_parent_i,
+    input  wire [                       119:0] wdog_limit_i,
+    input  wire                                post_grant_i,
+    input  wire [   `MB_NUM_ENG*`MB_OWN_W-1:0] owner_i,
+    input  wire [                         4:0] busy_i,
+    input  wire [                         4:0] hung_i,
+    input  wire [                         4:0] done_i,
+    input  wire [   `MB_NUM_ENG*`MB_RES_W-1:0] result_i,
+    input  wire                                sup_evt_i,
+    input  wire                                clk_evt_i,
+    input  wire                                run_stop_i,
+    output reg                                 post_active_o,
+    output reg  [                         4:0] post_start_o,
+    output reg  [                         4:0] post_abort_o,
+    output reg  [                         4:0] post_hung_o,
+    output reg                                 post_begin_o,
+    output reg                                 rec_wr_o,
+    output reg  [               `MB_STG_W-1:0] rec_stage_o,
+    output reg  [               `MB_RES_W-1:0] rec_res_o,
+    output reg                                 fail_wr_o,
+    output reg  [               `MB_STG_W-1:0] fail_stage_o,
+    output reg  [               `MB_RES_W-1:0] fail_res_o,
+    output reg                                 pend_wr_o,
+    output reg  [               `MB_RES_W-1:0] pend_res_o,
+    output reg                                 abort_wr_o,
+    output reg  [               `MB_STG_W-1:0] abort_stage_o,
+    output reg  [              `MB_CODE_W-1:0] abort_code_o,
+    output reg  [               `MB_STG_W-1:0] cur_stage_o,
+    output reg  [                         4:0] rec_mask_o,
+    output reg                                 post_end_o,
+    output reg                                 post_done_o,
+    output reg                                 post_pass_o,
+    output reg                                 clk_degraded_o,
+    output reg                                 wdog_evt_o,
+    output reg  [              `MB_ITEM_W-1:0] wdog_item_o
 );
 
   // The shared table is included whole and each unit uses a few entries.
@@ -50,16 +51,15 @@ module mb_seq_post (
   localparam integer LIM_W = 24;
   localparam integer STG_W = 3;
 
-  // The main chain and the image stage step through the same states. The
-  // image stage waits in DECIDE for CLK and its parent, and holds its
-  // result in END until LOGIC has recorded.
+  // The main chain and the image stage step through the same states, and
+  // mb_seq_stage uses the same codes. The image stage waits in DECIDE for
+  // CLK and its parent, and holds its result in END until LOGIC has
+  // recorded.
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_DECIDE = 3'd1;
   localparam [2:0] ST_RUN = 3'd2;
   localparam [2:0] ST_ABORT = 3'd3;
   localparam [2:0] ST_END = 3'd4;
-
-  localparam integer STEP_W = 3 + LIM_W + 2 + RES_W + 3;
 
   // STATE
   reg [2:0] main_state_q;
@@ -113,15 +113,6 @@ module mb_seq_post (
 
   wire [4:0] eng_hung = hung_i & busy_i;
 
-  function [RES_W-1:0] seq_res;
-    input [2:0] status;
-    input [7:0] code;
-    input [2:0] item;
-    begin
-      seq_res = {status, MB_UNIT_SEQ, code, 5'd0, item};
-    end
-  endfunction
-
   function res_good;
     input [2:0] status;
     input [7:0] code;
@@ -139,128 +130,51 @@ module mb_seq_post (
   wire stop_now = post_active_o && !stop_q && !img_last && (supply_stop || run_stop_i);
   wire [7:0] stop_code_now = supply_stop ? MB_CODE_ABORT_SUPPLY : MB_CODE_ABORT_KEY;
 
-  // STAGE STEP
-  // Result is {state, watchdog count, hit, record, result, start, watchdog
-  // event, hang}. The clock monitor counts the CLK stage's watchdog itself,
-  // so its expiry reaches the fatal watchdog source only through the result.
-  function automatic [STEP_W-1:0] stage_step;
-    input [2:0] state;
-    input [LIM_W-1:0] wdog;
-    input hit;
-    input [2:0] stage;
-    input ready;
-    input enabled;
-    input [2:0] parent;
-    input parent_ok;
-    input hung;
-    input free;
-    input done;
-    input [RES_W-1:0] eng_res;
-    input [LIM_W-1:0] limit;
-    input stopped;
-    input stopping;
-    input [7:0] stop_code;
-    input frozen;
-    reg [2:0] state_n;
-    reg [LIM_W-1:0] wdog_n;
-    reg hit_n;
-    reg rec;
-    reg [RES_W-1:0] res;
-    reg start;
-    reg wdog_evt;
-    reg hung_rec;
-    reg hang_res;
-    begin
-      state_n = state;
-      wdog_n = wdog;
-      hit_n = hit;
-      rec = 1'b0;
-      res = {RES_W{1'b0}};
-      start = 1'b0;
-      wdog_evt = 1'b0;
-      hung_rec = 1'b0;
-      hang_res = (eng_res[MB_RES_UN+:4] == MB_UNIT_SEQ) &&
-          (eng_res[MB_RES_CD+:8] == MB_CODE_ENG_HUNG);
-
-      case (state)
-        ST_DECIDE: begin
-          if (stopped) begin
-            rec = 1'b1;
-            res = seq_res(MB_ST_ABORTED, stop_code, stage);
-          end else if (stopping) begin
-            state_n = ST_DECIDE;
-          end else if (ready) begin
-            if (!enabled) begin
-              rec = 1'b1;
-              res = seq_res(MB_ST_SKIPPED, MB_CODE_DISABLED, stage);
-            end else if (!parent_ok) begin
-              rec = 1'b1;
-              res = seq_res(MB_ST_SKIPPED, MB_CODE_PARENT, parent);
-            end else if (hung) begin
-              rec = 1'b1;
-              res = seq_res(MB_ST_FAIL, MB_CODE_ENG_HUNG, stage);
-              hung_rec = 1'b1;
-            end else if (free && !frozen) begin
-              start = 1'b1;
-              wdog_n = limit;
-              hit_n = 1'b0;
-              state_n = ST_RUN;
-            end
-          end
-        end
-
-        ST_RUN: begin
-          if (done) begin
-            rec = 1'b1;
-            res = eng_res;
-            wdog_evt = (stage == MB_STG_CLK) && (eng_res[MB_RES_ST+:3] == MB_ST_FAIL) &&
-                (eng_res[MB_RES_CD+:8] == MB_CODE_WDOG);
-          end else if (stopping) begin
-            state_n = ST_ABORT;
-          end else if ((stage != MB_STG_CLK) && (wdog <= 1)) begin
-            hit_n = 1'b1;
-            state_n = ST_ABORT;
-          end else begin
-            wdog_n = wdog - 1'b1;
-          end
-        end
-
-        ST_ABORT: begin
-          if (done) begin
-            rec = 1'b1;
-            if (hang_res) begin
-              res = eng_res;
-            end else if (hit) begin
-              res = seq_res(MB_ST_FAIL, MB_CODE_WDOG, stage);
-              wdog_evt = 1'b1;
-            end else if (eng_res[MB_RES_ST+:3] != MB_ST_ABORTED) begin
-              res = eng_res;
-            end else begin
-              res = seq_res(MB_ST_ABORTED, stop_code, stage);
-            end
-          end
-        end
-
-        default: ;
-      endcase
-
-      stage_step = {state_n, wdog_n, hit_n, rec, res, start, wdog_evt, hung_rec};
-    end
-  endfunction
-
   // MAIN CHAIN (SUP, CLK, MEM, LOGIC)
-  reg main_rec;
-  reg [RES_W-1:0] main_res;
-  reg main_start;
-  reg main_wdog;
-  reg main_hung;
+  wire [2:0] main_step_state;
+  wire [LIM_W-1:0] main_step_wdog;
+  wire main_step_hit;
+  wire main_rec;
+  wire [RES_W-1:0] main_res;
+  wire main_start;
+  wire main_wdog;
+  wire main_hung;
+
+  mb_seq_stage #(
+      .LIM_W(LIM_W)
+  ) u_main_stage (
+      .state_i    (main_state_q),
+      .wdog_i     (main_wdog_q),
+      .hit_i      (main_hit_q),
+      .stage_i    (head_stage),
+      .ready_i    (1'b1),
+      .enabled_i  (stg_en_i[head_stage]),
+      .parent_i   (head_parent),
+      .parent_ok_i(sat_ext[head_parent]),
+      .hung_i     (eng_hung[head_stage]),
+      .free_i     (eng_free[head_stage]),
+      .done_i     (head_done),
+      .result_i   (head_res),
+      .limit_i    (head_limit),
+      .stopped_i  (stop_q),
+      .stopping_i (stop_now),
+      .stop_code_i(stop_code_q),
+      .frz        (frz),
+      .state_o    (main_step_state),
+      .wdog_o     (main_step_wdog),
+      .hit_o      (main_step_hit),
+      .rec_o      (main_rec),
+      .res_o      (main_res),
+      .start_o    (main_start),
+      .wdog_evt_o (main_wdog),
+      .hung_rec_o (main_hung)
+  );
 
   always @* begin
-    {main_state_d, main_wdog_d, main_hit_d, main_rec, main_res, main_start, main_wdog, main_hung} =
-        stage_step(main_state_q, main_wdog_q, main_hit_q, head_stage, 1'b1, stg_en_i[head_stage],
-                   head_parent, sat_ext[head_parent], eng_hung[head_stage], eng_free[head_stage],
-                   head_done, head_res, head_limit, stop_q, stop_now, stop_code_q, frz);
-    head_d = head_q;
+    main_state_d = main_step_state;
+    main_wdog_d  = main_step_wdog;
+    main_hit_d   = main_step_hit;
+    head_d       = head_q;
 
     case (main_state_q)
       ST_IDLE: begin
@@ -292,20 +206,51 @@ module mb_seq_post (
   wire main_fail = main_rec && (main_res[MB_RES_ST+:3] == MB_ST_FAIL);
 
   // IMAGE STAGE
-  reg img_cap;
-  reg [RES_W-1:0] img_cap_res;
-  reg img_start;
-  reg img_wdog;
+  wire [2:0] img_step_state;
+  wire [LIM_W-1:0] img_step_wdog;
+  wire img_step_hit;
+  wire img_cap;
+  wire [RES_W-1:0] img_cap_res;
+  wire img_start;
+  wire img_wdog;
+  wire img_hung_rec;
   reg img_rec;
-  reg img_hung_rec;
+
+  mb_seq_stage #(
+      .LIM_W(LIM_W)
+  ) u_img_stage (
+      .state_i    (img_state_q),
+      .wdog_i     (img_wdog_q),
+      .hit_i      (img_hit_q),
+      .stage_i    (MB_STG_IMG),
+      .ready_i    (img_ready),
+      .enabled_i  (stg_en_i[MB_STG_IMG]),
+      .parent_i   (img_parent),
+      .parent_ok_i(sat_ext[img_parent]),
+      .hung_i     (eng_hung[MB_ENG_CRC]),
+      .free_i     (eng_free[MB_ENG_CRC]),
+      .done_i     (done_i[MB_ENG_CRC]),
+      .result_i   (img_eng_res),
+      .limit_i    (img_limit),
+      .stopped_i  (stop_q),
+      .stopping_i (stop_now),
+      .stop_code_i(stop_code_q),
+      .frz        (frz),
+      .state_o    (img_step_state),
+      .wdog_o     (img_step_wdog),
+      .hit_o      (img_step_hit),
+      .rec_o      (img_cap),
+      .res_o      (img_cap_res),
+      .start_o    (img_start),
+      .wdog_evt_o (img_wdog),
+      .hung_rec_o (img_hung_rec)
+  );
 
   always @* begin
-    {img_state_d, img_wdog_d, img_hit_d, img_cap, img_cap_res, img_start, img_wdog, img_hung_rec} =
-        stage_step(img_state_q, img_wdog_q, img_hit_q, MB_STG_IMG, img_ready,
-                   stg_en_i[MB_STG_IMG], img_parent, sat_ext[img_parent], eng_hung[MB_ENG_CRC],
-                   eng_free[MB_ENG_CRC], done_i[MB_ENG_CRC], img_eng_res, img_limit, stop_q,
-                   stop_now, stop_code_q, frz);
-    img_rec = 1'b0;
+    img_state_d = img_step_state;
+    img_wdog_d  = img_step_wdog;
+    img_hit_d   = img_step_hit;
+    img_rec     = 1'b0;
 
     case (img_state_q)
       ST_IDLE: begin
