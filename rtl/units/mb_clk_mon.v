@@ -1,35 +1,36 @@
 // Window count, band checks, timeouts and loss detection of one clock.
+`include "mb_widths.vh"
 module mb_clk_mon #(
     parameter integer CNT_W = 16
 ) (
-    input  wire             clk_ref,
-    input  wire             rst_ref_n,
-    input  wire [CNT_W-1:0] gray_i,        // from the clock's own domain
-    input  wire             lock_i,        // asynchronous
+    input  wire                  clk_ref,
+    input  wire                  rst_ref_n,
+    input  wire [     CNT_W-1:0] gray_i,        // from the clock's own domain
+    input  wire                  lock_i,        // asynchronous
     // settings
-    input  wire             en_i,
-    input  wire             pll_i,
-    input  wire             pen_i,
-    input  wire [     14:0] exp_i,
-    input  wire [     11:0] fail_band_i,
-    input  wire [     11:0] drift_band_i,
-    input  wire [     11:0] ready_to_i,
-    input  wire [     11:0] lock_to_i,
-    input  wire [      5:0] loss_lim_i,
+    input  wire                  en_i,
+    input  wire                  pll_i,
+    input  wire                  pen_i,
+    input  wire [          14:0] exp_i,
+    input  wire [          11:0] fail_band_i,
+    input  wire [          11:0] drift_band_i,
+    input  wire [          11:0] ready_to_i,
+    input  wire [          11:0] lock_to_i,
+    input  wire [           5:0] loss_lim_i,
     // core control
-    input  wire             boundary_i,
-    input  wire             commit_i,      // settings change at this boundary
-    input  wire             run_start_i,
-    input  wire             run_stop_i,
-    input  wire             parent_mon_i,
-    input  wire             parent_bad_i,
+    input  wire                  boundary_i,
+    input  wire                  commit_i,      // settings change at this boundary
+    input  wire                  run_start_i,
+    input  wire                  run_stop_i,
+    input  wire                  parent_mon_i,
+    input  wire                  parent_bad_i,
     // state and events
-    output wire [      2:0] state_o,
-    output reg              fail_evt_o,
-    output reg  [      7:0] code_o,
-    output reg              drift_o,
-    output reg              drift_evt_o,
-    output wire [CNT_W-1:0] count_o
+    output wire [           2:0] state_o,
+    output reg                   fail_evt_o,
+    output reg  [`MB_CODE_W-1:0] code_o,
+    output reg                   drift_o,
+    output reg                   drift_evt_o,
+    output wire [     CNT_W-1:0] count_o
 );
 
   // The shared table is included whole and each unit uses a few entries.
