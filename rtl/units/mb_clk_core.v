@@ -1,4 +1,5 @@
 // Reference-clock core of the clock monitor: stage run, fallback and fatal flop.
+`include "mb_widths.vh"
 module mb_clk_core #(
     parameter integer NCLK = 4,
     parameter integer CNT_W = 16,
@@ -16,7 +17,7 @@ module mb_clk_core #(
     input  wire [          24:0] cmd_data_i,
     // result to the clk side
     output wire                  res_valid_o,
-    output wire [          22:0] res_data_o,
+    output wire [ `MB_RES_W-1:0] res_data_o,
     input  wire                  res_ready_i,
     // fault events to the clk side
     output wire                  evt_valid_o,
