@@ -1,55 +1,56 @@
 // Clock monitor registers, engine handshake and fault events on clk.
+`include "mb_widths.vh"
 module mb_clk_regs #(
     parameter integer NCLK = 4,
     parameter integer CNT_W = 16,
     parameter integer NREG = 1 + 4 * NCLK,
     parameter [NREG*32-1:0] DEF_WORDS = {(NREG * 32) {1'b0}}
 ) (
-    input  wire        clk,
-    input  wire        rst_clk_n,
-    input  wire        rst_ret_clk_n,
-    input  wire        frz,
-    input  wire        rst_chan_clk_n,    // warm handshake reset, either side
-    input  wire        rst_rchan_clk_n,   // retained handshake reset
+    input  wire                    clk,
+    input  wire                    rst_clk_n,
+    input  wire                    rst_ret_clk_n,
+    input  wire                    frz,
+    input  wire                    rst_chan_clk_n,    // warm handshake reset, either side
+    input  wire                    rst_rchan_clk_n,   // retained handshake reset
     // register bus
-    input  wire        rb_sel_i,
-    input  wire [11:0] rb_addr_i,
-    input  wire [31:0] rb_wdata_i,
-    input  wire        rb_wr_i,
-    input  wire        rb_rd_i,
-    output reg  [31:0] rb_rdata_o,
-    output wire        rb_err_o,
+    input  wire                    rb_sel_i,
+    input  wire [            11:0] rb_addr_i,
+    input  wire [            31:0] rb_wdata_i,
+    input  wire                    rb_wr_i,
+    input  wire                    rb_rd_i,
+    output reg  [            31:0] rb_rdata_o,
+    output wire                    rb_err_o,
     // engine handshake
-    input  wire        start_i,
-    input  wire [ 7:0] mode_i,
-    input  wire        abort_i,
-    output reg         busy_o,
-    output reg         done_o,
-    output reg  [22:0] result_o,
-    input  wire [23:0] clk_wdog_limit_i,
+    input  wire                    start_i,
+    input  wire [  `MB_MODE_W-1:0] mode_i,
+    input  wire                    abort_i,
+    output reg                     busy_o,
+    output reg                     done_o,
+    output reg  [   `MB_RES_W-1:0] result_o,
+    input  wire [            23:0] clk_wdog_limit_i,
     // fault sources CLK, CLK_DRIFT, CLK_CFG
-    output reg  [ 2:0] flt_evt_o,
-    output reg  [ 2:0] flt_cause_o,
-    output reg  [23:0] flt_code_o,
-    output reg  [23:0] flt_item_o,
-    input  wire        flt_clk_clr_i,
+    output reg  [             2:0] flt_evt_o,
+    output reg  [             2:0] flt_cause_o,
+    output reg  [3*`MB_CODE_W-1:0] flt_code_o,
+    output reg  [3*`MB_ITEM_W-1:0] flt_item_o,
+    input  wire                    flt_clk_clr_i,
     // crossings to and from the core
-    output wire        cmd_valid_o,
-    output wire [24:0] cmd_data_o,
-    input  wire        cmd_ready_i,
-    input  wire        res_valid_i,
-    input  wire [22:0] res_data_i,
-    input  wire        evt_valid_i,
-    input  wire [17:0] evt_data_i,
-    input  wire        sts_valid_i,
-    input  wire [31:0] sts_data_i,
-    output wire        load_valid_o,
-    output wire [37:0] load_data_o,
-    input  wire        load_ready_i,
-    output wire        clr_valid_o,
-    input  wire        clr_ready_i,
-    input  wire        any_fail_i,        // clk_ref level
-    input  wire        any_drift_i        // clk_ref level
+    output wire                    cmd_valid_o,
+    output wire [            24:0] cmd_data_o,
+    input  wire                    cmd_ready_i,
+    input  wire                    res_valid_i,
+    input  wire [   `MB_RES_W-1:0] res_data_i,
+    input  wire                    evt_valid_i,
+    input  wire [            17:0] evt_data_i,
+    input  wire                    sts_valid_i,
+    input  wire [            31:0] sts_data_i,
+    output wire                    load_valid_o,
+    output wire [            37:0] load_data_o,
+    input  wire                    load_ready_i,
+    output wire                    clr_valid_o,
+    input  wire                    clr_ready_i,
+    input  wire                    any_fail_i,        // clk_ref level
+    input  wire                    any_drift_i        // clk_ref level
 );
 
   // The shared table is included whole and each unit uses a few entries.
