@@ -1,42 +1,43 @@
 // Clock monitor: clk-side registers, clk_ref core and the crossings between them.
+`include "mb_widths.vh"
 module mb_clk #(
     parameter integer NCLK = 4
 ) (
-    input  wire            clk,
-    input  wire            rst_clk_n,
-    input  wire            rst_ret_clk_n,
-    input  wire            frz,
-    input  wire            clk_ref,
-    input  wire            rst_ref_n,
-    input  wire            rst_ret_ref_n,
+    input  wire                    clk,
+    input  wire                    rst_clk_n,
+    input  wire                    rst_ret_clk_n,
+    input  wire                    frz,
+    input  wire                    clk_ref,
+    input  wire                    rst_ref_n,
+    input  wire                    rst_ret_ref_n,
     // monitored clocks
-    input  wire [NCLK-1:0] mclk_i,
-    input  wire [NCLK-1:0] mclk_lock_i,
+    input  wire [        NCLK-1:0] mclk_i,
+    input  wire [        NCLK-1:0] mclk_lock_i,
     // register bus
-    input  wire            rb_sel_i,
-    input  wire [    11:0] rb_addr_i,
-    input  wire [    31:0] rb_wdata_i,
-    input  wire            rb_wr_i,
-    input  wire            rb_rd_i,
-    output wire [    31:0] rb_rdata_o,
-    output wire            rb_err_o,
+    input  wire                    rb_sel_i,
+    input  wire [            11:0] rb_addr_i,
+    input  wire [            31:0] rb_wdata_i,
+    input  wire                    rb_wr_i,
+    input  wire                    rb_rd_i,
+    output wire [            31:0] rb_rdata_o,
+    output wire                    rb_err_o,
     // engine handshake
-    input  wire            start_i,
-    input  wire [     7:0] mode_i,
-    input  wire            abort_i,
-    output wire            busy_o,
-    output wire            done_o,
-    output wire [    22:0] result_o,
-    input  wire [    23:0] clk_wdog_limit_i,
+    input  wire                    start_i,
+    input  wire [  `MB_MODE_W-1:0] mode_i,
+    input  wire                    abort_i,
+    output wire                    busy_o,
+    output wire                    done_o,
+    output wire [   `MB_RES_W-1:0] result_o,
+    input  wire [            23:0] clk_wdog_limit_i,
     // fault sources CLK, CLK_DRIFT, CLK_CFG
-    output wire [     2:0] flt_evt_o,
-    output wire [     2:0] flt_cause_o,
-    output wire [    23:0] flt_code_o,
-    output wire [    23:0] flt_item_o,
-    input  wire            flt_clk_clr_i,
+    output wire [             2:0] flt_evt_o,
+    output wire [             2:0] flt_cause_o,
+    output wire [3*`MB_CODE_W-1:0] flt_code_o,
+    output wire [3*`MB_ITEM_W-1:0] flt_item_o,
+    input  wire                    flt_clk_clr_i,
     // clk_ref outputs
-    output wire            clk_fatal_ref_o,
-    output wire            fallback_req_o
+    output wire                    clk_fatal_ref_o,
+    output wire                    fallback_req_o
 );
 
   localparam integer CNT_W = 16;
