@@ -6,6 +6,14 @@ shared codes of ``rtl/include/mb_defs.vh``. Sizes come from
 ``rtl/include/mb_build.vh`` through the ``BUILD`` parameter of ``mb_top``,
 and each unit takes its sizes as parameters from the top.
 
+The port widths of the shared records (result word, status, unit, code,
+item, stage, owner, mode word, run target and repair word) and the counts
+of stages, engines and fault sources are macros of
+``rtl/include/mb_widths.vh``. A unit includes it ahead of its module line
+and declares such ports with these names, for example
+``[`MB_NUM_ENG*`MB_RES_W-1:0]``. ``mb_defs.vh`` takes its own widths and
+counts from the same macros, so each value is written once.
+
 All units run on ``clk`` with the internal warm reset ``rst_clk_n`` and,
 where they hold retained state, the power-on reset ``rst_ret_clk_n``. The
 exception is the core of mb_clk, which runs on ``clk_ref``.
