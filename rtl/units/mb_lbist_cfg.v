@@ -1,25 +1,26 @@
 // Start-time configuration check of a logic self-test run and its start point.
+`include "mb_widths.vh"
 module mb_lbist_cfg #(
     parameter integer NDOM = 4
 ) (
-    input  wire [       1:0] owner_i,
-    input  wire [       1:0] run_mode_i,
-    input  wire              diag_i,
-    input  wire              self_i,
-    input  wire [       1:0] slice_dom_i,
-    input  wire [       1:0] slice_seg_i,
-    input  wire [      11:0] seg_mask_i,
-    input  wire [      13:0] run_cfg_i,
-    input  wire [2*NDOM-1:0] lane_seg_i,
-    input  wire [6*NDOM-1:0] lane_off_i,
-    input  wire [2*NDOM-1:0] lane_own_i,
-    input  wire [      15:0] seed_zero_i,  // entry e = 4*segment + domain
-    output wire [       7:0] code_o,
-    output wire [       7:0] item_o,
-    output wire [  NDOM-1:0] doms_o,
-    output wire [       3:0] mask_o,
-    output wire [       1:0] seg_o,
-    output wire [       5:0] off_o
+    input  wire [     `MB_OWN_W-1:0] owner_i,
+    input  wire [               1:0] run_mode_i,
+    input  wire                      diag_i,
+    input  wire                      self_i,
+    input  wire [               1:0] slice_dom_i,
+    input  wire [               1:0] slice_seg_i,
+    input  wire [              11:0] seg_mask_i,
+    input  wire [              13:0] run_cfg_i,
+    input  wire [        2*NDOM-1:0] lane_seg_i,
+    input  wire [        6*NDOM-1:0] lane_off_i,
+    input  wire [NDOM*`MB_OWN_W-1:0] lane_own_i,
+    input  wire [              15:0] seed_zero_i,  // entry e = 4*segment + domain
+    output wire [    `MB_CODE_W-1:0] code_o,
+    output wire [    `MB_ITEM_W-1:0] item_o,
+    output wire [          NDOM-1:0] doms_o,
+    output wire [               3:0] mask_o,
+    output wire [               1:0] seg_o,
+    output wire [               5:0] off_o
 );
 
   // Shared includes carry more constants than one unit uses.
