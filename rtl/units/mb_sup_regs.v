@@ -1,4 +1,5 @@
 // Register window of the supply digest, with each rail's settings and latest measurement.
+`include "mb_widths.vh"
 module mb_sup_regs #(
     parameter integer NRAIL      = 8,
     parameter integer RAIL_SLOTS = 8,
@@ -27,14 +28,14 @@ module mb_sup_regs #(
     output wire        rb_err_o,
 
     // status
-    input wire             busy_i,
-    input wire             mon_active_i,
-    input wire [NRAIL-1:0] out_i,
-    input wire [NRAIL-1:0] passed_i,
-    input wire [NRAIL-1:0] mon_mask_i,
-    input wire [      2:0] last_status_i,
-    input wire [      7:0] last_code_i,
-    input wire [      7:0] last_item_i,
+    input wire                  busy_i,
+    input wire                  mon_active_i,
+    input wire [     NRAIL-1:0] out_i,
+    input wire [     NRAIL-1:0] passed_i,
+    input wire [     NRAIL-1:0] mon_mask_i,
+    input wire [  `MB_ST_W-1:0] last_status_i,
+    input wire [`MB_CODE_W-1:0] last_code_i,
+    input wire [`MB_ITEM_W-1:0] last_item_i,
 
     // measurement
     input wire              meas_valid_i,
