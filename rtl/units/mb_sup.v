@@ -1,8 +1,7 @@
 // Supply digest with ADC sequencing, ordered rail checks and background monitoring.
+`include "mb_widths.vh"
 module mb_sup #(
-    parameter integer NRAIL    = 8,
-    parameter integer MODE_W   = 8,
-    parameter integer RESULT_W = 23
+    parameter integer NRAIL = 8
 ) (
     input wire clk,
     input wire rst_clk_n,
@@ -19,21 +18,21 @@ module mb_sup #(
     output wire        rb_err_o,
 
     // engine handshake
-    input  wire                start_i,
+    input  wire                  start_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // The owner field does not change how rails are checked.
-    input  wire [  MODE_W-1:0] mode_i,
+    input  wire [`MB_MODE_W-1:0] mode_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire                abort_i,
-    output reg                 busy_o,
-    output reg                 done_o,
-    output reg  [RESULT_W-1:0] result_o,
+    input  wire                  abort_i,
+    output reg                   busy_o,
+    output reg                   done_o,
+    output reg  [ `MB_RES_W-1:0] result_o,
 
     // fault sources, bit 0 MB_SRC_SUP and bit 1 MB_SRC_SUP_CFG
-    output reg  [ 1:0] flt_evt_o,
-    output wire [ 1:0] flt_cause_o,
-    output reg  [15:0] flt_code_o,
-    output reg  [15:0] flt_item_o,
+    output reg  [             1:0] flt_evt_o,
+    output wire [             1:0] flt_cause_o,
+    output reg  [2*`MB_CODE_W-1:0] flt_code_o,
+    output reg  [2*`MB_ITEM_W-1:0] flt_item_o,
 
     // ADC
     output reg  [ 2:0] adc_chan_o,
@@ -469,7 +468,7 @@ module mb_sup #(
     if (!rst_clk_n) begin
       busy_o            <= 1'b0;
       done_o            <= 1'b0;
-      result_o          <= {RESULT_W{1'b0}};
+      result_o          <= {MB_RES_W{1'b0}};
       sup_last_status_q <= MB_ST_NOT_RUN;
       sup_last_code_q   <= MB_CODE_NONE;
       sup_last_item_q   <= 8'h00;
