@@ -52,3 +52,34 @@ formal-sim:
 	  fi; \
 	done; \
 	if [ $$fail -ne 0 ]; then echo "formal-sim: $$fail wrappers failed"; exit 1; fi
+
+# EQUIVALENCE OF REWRITES
+# Each script of formal/equiv proves a unit of the working tree equal to the
+# same unit at EQUIV_BASE, the last commit before the rewrites. The scripts
+# read the old sources from gold/ and the new ones from rtl/, both set up in
+# EQUIV_DIR. Only a run that ends in a pass counts.
+EQUIV_BASE ?= 8b5aef7c1e23014057da9565576194bda6f15cee
+EQUIV_DIR ?= $(BUILD)/equiv
+EQUIV_RUNS ?= $(basename $(notdir $(wildcard formal/equiv/*.eqy)))
+EQUIV_JOBS ?= 4
+
+.PHONY: equiv
+
+equiv:
+	@set -u; rm -rf $(EQUIV_DIR); mkdir -p $(EQUIV_DIR)/gold; \
+	{ git archive -o $(EQUIV_DIR)/gold.tar $(EQUIV_BASE) rtl && tar -xf $(EQUIV_DIR)/gold.tar -C $(EQUIV_DIR)/gold; } \
+	  || { echo "equiv: cannot export rtl/ at $(EQUIV_BASE)"; exit 1; }; \
+	ln -s $(CURDIR)/rtl $(EQUIV_DIR)/rtl; fail=0; \
+	for run in $(EQUIV_RUNS); do \
+	  start=$$(date +%s); \
+	  ( cd $(EQUIV_DIR) && eqy -j $(EQUIV_JOBS) -f $(CURDIR)/formal/equiv/$$run.eqy -d $$run > $$run.log 2>&1 ); \
+	  status=$$?; took=$$(( $$(date +%s) - start )); \
+	  if [ $$status -eq 0 ] && grep -q 'DONE (PASS' $(EQUIV_DIR)/$$run.log; then \
+	    printf '%-8s %-20s %5ss\n' PASS $$run $$took; \
+	  else \
+	    printf '%-8s %-20s %5ss  exit %s, see %s\n' FAIL $$run $$took $$status $(EQUIV_DIR)/$$run.log; \
+	    fail=$$((fail + 1)); \
+	  fi; \
+	done; \
+	if [ $$fail -ne 0 ]; then echo "equiv: $$fail of $(words $(EQUIV_RUNS)) proofs did not pass"; exit 1; fi; \
+	echo "equiv: $(words $(EQUIV_RUNS)) proofs passed"
