@@ -7,6 +7,7 @@ rtl/units/mb_reg_bank.v
 rtl/units/mb_reg.v
 rtl/units/mb_flt.v
 rtl/units/mb_seq_arb.v
+rtl/units/mb_seq_stage.v
 rtl/units/mb_seq_post.v
 rtl/units/mb_seq.v
 rtl/units/mb_crc.v
@@ -35,5 +36,6 @@ rtl/units/mb_lbist_cfg.v
 rtl/units/mb_lbist_scan.v
 rtl/units/mb_lbist_ctrl.v
 rtl/units/mb_lbist.v
+rtl/units/mb_rts_count.v
 rtl/units/mb_rts.v
 rtl/mb_top.v
