@@ -24,6 +24,7 @@
 `include "test_cover.svh"
 `include "tb_tests_eng.svh"
 `include "tb_tests_mem.svh"
+`include "tb_tests_repair.svh"
 `include "tb_tests_clk.svh"
 `include "tb_tests_lbist.svh"
 `include "tb_tests_post.svh"
@@ -75,6 +76,7 @@ task automatic run_test(input string name);
 `ifdef MB_TB_GROUP_mem_clk
   if (!found) run_test_clk(name, found);
   if (!found) run_test_mem(name, found);
+  if (!found) run_test_repair(name, found);
 `endif
 `ifdef MB_TB_GROUP_sched
   if (!found) run_test_sched(name, found);

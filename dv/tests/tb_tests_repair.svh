@@ -1,0 +1,14 @@
+`include "test_repair.svh"
+`include "test_repair_random.svh"
+
+// TEST SELECTION
+task automatic run_test_repair(input string name, output bit found);
+  found = 1'b0;
+  if (mem_model == null) mem_model = new(BUILD);
+  fork
+    // directed flow tests
+    `TB_TEST(rep_smoke)
+    // random fault maps
+    `TB_TEST(rep_random)
+  join
+endtask
