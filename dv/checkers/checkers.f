@@ -12,4 +12,5 @@ dv/checkers/mb_rts_chk.sv
 dv/checkers/tb_mem_inv_chk.sv
 dv/checkers/tb_lbist_inv_chk.sv
 dv/checkers/tb_iso_order_chk.sv
+dv/checkers/tb_rep_chain_chk.sv
 dv/coverage/tb_cover.sv

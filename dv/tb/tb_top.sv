@@ -236,6 +236,27 @@ module tb_top;
   end
 
   // MEMORIES
+  typedef enum int {
+    SRAM_CMD_REGION,
+    SRAM_CMD_SPARE_ROW,
+    SRAM_CMD_SPARE_COL,
+    SRAM_CMD_CLEAR_SPARES,
+    SRAM_CMD_CLEAR,
+    SRAM_CMD_FORCE
+  } sram_cmd_t;
+
+  sram_cmd_t          sram_cmd_op;
+  int                 sram_cmd_mem;
+  int                 sram_cmd_addr;
+  int                 sram_cmd_mask;
+  int                 sram_cmd_bit;
+  int                 sram_cmd_spare;
+  bit                 sram_cmd_value;
+  logic        [63:0] sram_cmd_bits;
+  logic        [41:0] sram_cmd_word;
+  int unsigned        sram_cmd_requests;
+  int unsigned        sram_cmd_answers;
+
   logic [   MB_NMEM-1:0] fn_valid;
   wire  [   MB_NMEM-1:0] fn_ready;
   logic [   MB_NMEM-1:0] fn_we;
@@ -251,20 +272,74 @@ module tb_top;
   wire  [MB_NMEM*64-1:0] ram_wmask;
   wire  [MB_NMEM*64-1:0] ram_rdata;
 
+  // REPAIR CHAIN
+  // rep_link[m] enters memory m and rep_link[MB_NMEM] returns to the DUT. A
+  // link can be held stuck at 0 or 1 (rep_link_stuck).
+  wire                   rep_shift;
+  wire                   rep_upd;
+  wire                   rep_sdo;
+  wire                   rep_sdi;
+  wire [     MB_NMEM:0] rep_link;
+  wire [   MB_NMEM-1:0] rep_out;
+  wire [MB_NMEM*42-1:0] rep_words;  // active repair word of each memory
+  int                    rep_stuck_link = -1;
+  bit                    rep_stuck_value;
+  int unsigned           rep_updates;  // rep_upd_o pulses since rep_count_clear
+  int unsigned           rep_shifts;
+
+`ifndef MB_TB_REP_PORTS
+  assign rep_shift = 1'b0;
+  assign rep_upd   = 1'b0;
+  assign rep_sdo   = 1'b0;
+`endif
+
+  assign rep_link[0] = (rep_stuck_link == 0) ? rep_stuck_value : rep_sdo;
+  for (genvar m = 0; m < MB_NMEM; m++) begin : g_rep_link
+    assign rep_link[m+1] = (rep_stuck_link == m + 1) ? rep_stuck_value : rep_out[m];
+  end
+  assign rep_sdi = rep_link[MB_NMEM];
+
+  always @(posedge clk) begin
+    if (rep_upd === 1'b1) rep_updates++;
+    if (rep_shift === 1'b1) rep_shifts++;
+  end
+
   for (genvar m = 0; m < MB_NMEM; m++) begin : g_mem
     mb_sram_bfm sram (
-        .clk  (clk),
-        .cs   (ram_cs[m]),
-        .we   (ram_we[m]),
-        .addr (ram_addr[12*m+:12]),
-        .wdata(ram_wdata[64*m+:64]),
-        .wmask(ram_wmask[64*m+:64]),
-        .rdata(ram_rdata[64*m+:64])
+        .clk      (clk),
+        .cs       (ram_cs[m]),
+        .we       (ram_we[m]),
+        .addr     (ram_addr[12*m+:12]),
+        .wdata    (ram_wdata[64*m+:64]),
+        .wmask    (ram_wmask[64*m+:64]),
+        .rdata    (ram_rdata[64*m+:64]),
+        .rep_shift(rep_shift),
+        .rep_upd  (rep_upd),
+        .rep_si   (rep_link[m]),
+        .rep_so   (rep_out[m]),
+        .rep_word (rep_words[42*m+:42])
     );
 
     initial begin
       @(posedge rst_ret_n);
       sram.set_checks(1'b1);
+    end
+
+    // Commands with a memory number run in the memory's own scope.
+    always @(sram_cmd_requests) begin
+      if (sram_cmd_mem == m && sram_cmd_answers != sram_cmd_requests) begin
+        case (sram_cmd_op)
+          SRAM_CMD_REGION:
+          sram.stuck_region(sram_cmd_addr, sram_cmd_mask, sram_cmd_bits, sram_cmd_value);
+          SRAM_CMD_SPARE_ROW:
+          sram.spare_row_stuck(sram_cmd_spare, sram_cmd_addr, sram_cmd_bit, sram_cmd_value);
+          SRAM_CMD_SPARE_COL: sram.spare_col_stuck(sram_cmd_spare, sram_cmd_addr, sram_cmd_value);
+          SRAM_CMD_CLEAR_SPARES: sram.clear_spare_faults();
+          SRAM_CMD_FORCE: sram.rep_force(sram_cmd_word);
+          default: sram.clear_faults();
+        endcase
+        sram_cmd_answers++;
+      end
     end
   end
 
@@ -342,6 +417,12 @@ module tb_top;
       .ram_wdata_o   (ram_wdata),
       .ram_wmask_o   (ram_wmask),
       .ram_rdata_i   (ram_rdata),
+`ifdef MB_TB_REP_PORTS
+      .rep_shift_o   (rep_shift),
+      .rep_upd_o     (rep_upd),
+      .rep_sdo_o     (rep_sdo),
+      .rep_sdi_i     (rep_sdi),
+`endif
       .rts_win_i     (rts_win),
       .rts_busy_o    (rts_busy),
       .post_done_o   (post_done),
@@ -353,6 +434,80 @@ module tb_top;
 
   // TRANSACTION-LEVEL MODEL
   mb_tlm_pkg::mb_tlm tlm;
+
+  // REPAIR HARDWARE COMMANDS
+  task automatic sram_command(input sram_cmd_t op, input int m, input int a = 0,
+                              input int mask = 0, input logic [63:0] bits = '0,
+                              input int b = 0, input int spare = 0, input bit value = 1'b0,
+                              input logic [41:0] word = '0);
+    sram_cmd_op    = op;
+    sram_cmd_mem   = m;
+    sram_cmd_addr  = a;
+    sram_cmd_mask  = mask;
+    sram_cmd_bits  = bits;
+    sram_cmd_bit   = b;
+    sram_cmd_spare = spare;
+    sram_cmd_value = value;
+    sram_cmd_word  = word;
+    sram_cmd_requests++;
+    wait (sram_cmd_answers == sram_cmd_requests);
+  endtask
+
+  // sram_stuck_region(m, addr, addr_mask, bits, value): array cells of every
+  // address a with (a & addr_mask) == addr, in the data bits set in bits
+  task automatic sram_stuck_region(input int m, input int a, input int addr_mask,
+                                   input logic [63:0] bits, input bit value);
+    sram_command(SRAM_CMD_REGION, m, a, addr_mask, bits, 0, 0, value);
+  endtask
+
+  task automatic sram_stuck_cell(input int m, input int a, input int b, input bit value);
+    sram_stuck_region(m, a, 12'hFFF, 64'(1) << b, value);
+  endtask
+
+  // sram_spare_row_stuck(m, spare, word in row, bit, value)
+  task automatic sram_spare_row_stuck(input int m, input int spare, input int w, input int b,
+                                      input bit value);
+    sram_command(SRAM_CMD_SPARE_ROW, m, w, 0, '0, b, spare, value);
+  endtask
+
+  // sram_spare_col_stuck(m, spare, addr, value)
+  task automatic sram_spare_col_stuck(input int m, input int spare, input int a, input bit value);
+    sram_command(SRAM_CMD_SPARE_COL, m, a, 0, '0, 0, spare, value);
+  endtask
+
+  task automatic sram_clear_spare_faults(input int m);
+    sram_command(SRAM_CMD_CLEAR_SPARES, m);
+  endtask
+
+  // sram_clear_faults(m): array and spare faults, -1 for every memory
+  task automatic sram_clear_faults(input int m = -1);
+    for (int k = 0; k < MB_NMEM; k++) if (m < 0 || m == k) sram_command(SRAM_CMD_CLEAR, k);
+  endtask
+
+  // sram_rep_force(m, word): chain part and latches of one memory, no shift
+  task automatic sram_rep_force(input int m, input logic [41:0] word);
+    sram_command(SRAM_CMD_FORCE, m, 0, 0, '0, 0, 0, 1'b0, word);
+  endtask
+
+  function automatic logic [41:0] sram_rep_word(input int m);
+    return rep_words[42*m+:42];
+  endfunction
+
+  // rep_link_stuck(k, value): the link from memory k to k + 1 (k = -1 is
+  // rep_sdo_o to memory 0, k = MB_NMEM - 1 the last memory to rep_sdi_i)
+  task automatic rep_link_stuck(input int k, input bit value);
+    rep_stuck_value = value;
+    rep_stuck_link  = k + 1;
+  endtask
+
+  task automatic rep_link_release();
+    rep_stuck_link = -1;
+  endtask
+
+  task automatic rep_count_clear();
+    rep_updates = 0;
+    rep_shifts  = 0;
+  endtask
 
   // TEST LIBRARY
   `include "tb_util.svh"

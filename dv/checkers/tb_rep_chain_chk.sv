@@ -1,0 +1,94 @@
+// Repair chain protocol at the ports of mb_top.
+module tb_rep_chain_chk #(
+    parameter int NMEM = 16
+) (
+    input logic clk,
+    input logic rst_ret_n,
+    input logic rep_shift,
+    input logic rep_upd,
+    input logic rep_sdo,
+    input logic rep_sdi
+);
+
+  localparam int LOAD_BITS = 42 * NMEM;
+
+  // SHIFT HISTORY
+  // The bits sent and received at the latest 2 * LOAD_BITS shifts. An update
+  // must follow two equal passes whose second pass came back unchanged.
+  bit          sent    [$];
+  bit          received[$];
+  logic        upd_q;
+  int unsigned updates;
+  int unsigned violations;
+
+  task automatic violation(input string msg);
+    violations++;
+    $error("tb_rep_chain_chk: %s", msg);
+  endtask
+
+  always @(posedge clk or negedge rst_ret_n) begin
+    if (!rst_ret_n) begin
+      sent.delete();
+      received.delete();
+      upd_q <= 1'b0;
+    end else begin
+      upd_q <= rep_upd;
+
+      if ($isunknown(rep_shift) || $isunknown(rep_upd)) begin
+        violation($sformatf("rep_shift_o %b, rep_upd_o %b", rep_shift, rep_upd));
+      end else begin
+        if (rep_shift && rep_upd) violation("rep_shift_o and rep_upd_o high together");
+        if (rep_upd && upd_q === 1'b1) violation("rep_upd_o high for two cycles");
+
+        if (rep_upd) begin
+          updates++;
+          if (sent.size() < 2 * LOAD_BITS) begin
+            violation($sformatf("update after %0d shifts, a load has %0d", sent.size(),
+                                2 * LOAD_BITS));
+          end else begin
+            int first;
+            int mismatch;
+            first = sent.size() - 2 * LOAD_BITS;
+            mismatch = -1;
+            for (int k = 0; k < LOAD_BITS && mismatch < 0; k++) begin
+              if (sent[first+k] != sent[first+LOAD_BITS+k] ||
+                  received[first+LOAD_BITS+k] != sent[first+k]) begin
+                mismatch = k;
+              end
+            end
+            if (mismatch >= 0) begin
+              violation($sformatf(
+                        "update after a pass that differs at shift %0d (sent %b then %b, back %b)",
+                        mismatch, sent[first+mismatch], sent[first+LOAD_BITS+mismatch],
+                        received[first+LOAD_BITS+mismatch]));
+            end
+          end
+        end
+
+        if (rep_shift) begin
+          if ($isunknown(rep_sdo)) violation("rep_sdo_o unknown at a shift");
+          sent.push_back(rep_sdo === 1'b1);
+          received.push_back(rep_sdi === 1'b1);
+          if (sent.size() > 2 * LOAD_BITS) begin
+            void'(sent.pop_front());
+            void'(received.pop_front());
+          end
+        end
+      end
+    end
+  end
+
+endmodule
+
+`ifdef MB_TB_REP_PORTS
+bind mb_top tb_rep_chain_chk #(
+    .NMEM((BUILD == 1) ? 4 : 16)
+) u_tb_rep_chain_chk (
+    .clk      (clk),
+    .rst_ret_n(rst_ret_n),
+    .rep_shift(rep_shift_o),
+    .rep_upd  (rep_upd_o),
+    .rep_sdo  (rep_sdo_o),
+    .rep_sdi  (rep_sdi_i)
+);
+`endif
