@@ -25,6 +25,7 @@ rtl/units/mb_col_log.v
 rtl/units/mb_mbist_pwr.v
 rtl/units/mb_mbist_lane.v
 rtl/units/mb_mbist_regs.v
+rtl/units/mb_mbist_bira.v
 rtl/units/mb_mbist_dispatch.v
 rtl/units/mb_mbist.v
 rtl/units/mb_pm_lane.v
