@@ -10,5 +10,6 @@ task automatic run_test_repair(input string name, output bit found);
     `TB_TEST(rep_smoke)
     // random fault maps
     `TB_TEST(rep_random)
+    `TB_TEST(rep_sram_model)
   join
 endtask

@@ -1,5 +1,377 @@
+// WINDOW 10 REGISTERS
+localparam logic [15:0] W10_CTRL = 16'hA000;
+localparam logic [15:0] W10_STATUS = 16'hA004;
+localparam logic [15:0] W10_STATE = 16'hA008;
+localparam logic [15:0] W10_ROWS0 = 16'hA100;  // ROWS of memory m at 0xA100 + 8m, COLS 4 above
+
+localparam int W10_ST_REPAIRED = 0;
+localparam int W10_ST_CHAIN_FAULT = 1;
+localparam int W10_ST_BUSY = 8;
+
+localparam int REP_RANDOM_LIMIT = 1_500_000;  // cycles of one flow, far above the worst case
+
+// CASE FILE
+typedef struct {
+  int          mem;
+  int          addr;
+  int          mask;
+  logic [63:0] bits;
+  bit          value;
+  string       kind;
+} rep_region_t;
+
+typedef struct {
+  int state;
+  int spares;  // -1 when unrepairable
+  int cells;
+} rep_verdict_t;
+
+rep_region_t  rep_regions [$];
+rep_verdict_t rep_verdicts[MB_NMEM];
+logic [ 2:0]  rep_result_status;
+logic [ 7:0]  rep_result_code;
+logic [ 7:0]  rep_result_item;
+
+// rep_read_case(path): faults, per-memory verdicts and the run's result
+task automatic rep_read_case(input string path);
+  int fd;
+  int build;
+  int fields;
+  int verdicts;
+  bit result_seen;
+  string line;
+  string key;
+  rep_regions.delete();
+  foreach (rep_verdicts[m]) rep_verdicts[m] = '{-1, -1, 0};
+  build = -1;
+  verdicts = 0;
+  result_seen = 1'b0;
+  fd = $fopen(path, "r");
+  check(fd != 0, {"cannot open the repair case ", path});
+  if (fd == 0) return;
+  while (!$feof(
+      fd
+  )) begin
+    line = "";
+    void'($fgets(line, fd));
+    if (line.len() == 0 || line[0] == "#") continue;
+    if ($sscanf(line, "%s", key) != 1) continue;
+    if (key == "build") begin
+      void'($sscanf(line, "%s %d", key, build));
+    end else if (key == "fault") begin
+      rep_region_t region;
+      int value;
+      fields = $sscanf(line, "%s %d %h %h %h %d %s", key, region.mem, region.addr, region.mask,
+                       region.bits, value, region.kind);
+      region.value = value[0];
+      check(fields == 7 && region.mem < MB_NMEM, {"bad fault line: ", line});
+      if (fields == 7 && region.mem < MB_NMEM) rep_regions.push_back(region);
+    end else if (key == "memory") begin
+      int m;
+      rep_verdict_t verdict;
+      fields = $sscanf(line, "%s %d %d %d %d", key, m, verdict.state, verdict.spares,
+                       verdict.cells);
+      check(fields == 5 && m < MB_NMEM, {"bad memory line: ", line});
+      if (fields == 5 && m < MB_NMEM) begin
+        rep_verdicts[m] = verdict;
+        verdicts++;
+      end
+    end else if (key == "result") begin
+      int status;
+      int code;
+      int item;
+      fields = $sscanf(line, "%s %d %h %d", key, status, code, item);
+      check(fields == 4, {"bad result line: ", line});
+      rep_result_status = 3'(status);
+      rep_result_code = 8'(code);
+      rep_result_item = 8'(item);
+      result_seen = 1'b1;
+    end
+  end
+  $fclose(fd);
+  check_eq({path, ": build"}, build, BUILD);
+  check_eq({path, ": memory verdicts"}, verdicts, MB_NMEM);
+  check(result_seen, {path, ": no result line"});
+endtask
+
+// REPAIR WORDS
+function automatic logic [41:0] rep_word_of(input logic [31:0] rows, input logic [31:0] cols);
+  return {cols[15], cols[14:8], cols[7], cols[6:0], rows[28], rows[27:16], rows[12], rows[11:0]};
+endfunction
+
+function automatic int rep_spares_of(input logic [41:0] word);
+  return int'(word[MB_REP_ROW0+12]) + int'(word[MB_REP_ROW1+12]) + int'(word[MB_REP_COL0+7]) +
+      int'(word[MB_REP_COL1+7]);
+endfunction
+
+// rep_uncovered(region, word): failing cells of the region left by the repair
+function automatic int rep_uncovered(input rep_region_t region, input logic [41:0] word);
+  logic [63:0] columns;
+  int left;
+  columns = '0;
+  if (word[MB_REP_COL0+7] && word[MB_REP_COL0+:7] < 64) columns[word[MB_REP_COL0+:7]] = 1'b1;
+  if (word[MB_REP_COL1+7] && word[MB_REP_COL1+:7] < 64) columns[word[MB_REP_COL1+:7]] = 1'b1;
+  left = 0;
+  for (int a = 0; a < 4096; a++) begin
+    int row;
+    if ((a & region.mask) != region.addr) continue;
+    row = a >> MB_MEM_CW;
+    if (word[MB_REP_ROW0+12] && int'(word[MB_REP_ROW0+:12]) == row) continue;
+    if (word[MB_REP_ROW1+12] && int'(word[MB_REP_ROW1+:12]) == row) continue;
+    left += $countones(region.bits & ~columns);
+  end
+  return left;
+endfunction
+
+// FUNCTIONAL CHECK OF A REPAIRED MEMORY
+// Every faulty address reads zero, the background that March C- leaves,
+// and then takes random data and gives it back.
+task automatic rep_functional_check(input int m, input string what);
+  int addrs[$];
+  mem_sb_forget(m);
+  foreach (rep_regions[i]) begin
+    if (rep_regions[i].mem != m) continue;
+    if (rep_regions[i].mask == 12'hFFF) begin
+      addrs.push_back(rep_regions[i].addr);
+    end else if (rep_regions[i].mask == 0) begin
+      addrs.push_back(0);
+      addrs.push_back(4095);
+      repeat (6) addrs.push_back($urandom_range(4095));
+    end else begin
+      for (int w = 0; w < 8; w++) addrs.push_back(rep_regions[i].addr | w);
+    end
+  end
+  foreach (addrs[i]) begin
+    mem_sb_set(m, addrs[i], '0);
+    mem_fn_push(m, 1'b0, addrs[i]);
+  end
+  foreach (addrs[i]) begin
+    mem_fn_push(m, 1'b1, addrs[i], {$urandom, $urandom}, '1, $urandom_range(2));
+    mem_fn_push(m, 1'b0, addrs[i], '0, '0, $urandom_range(2));
+    if ($urandom_range(1)) mem_fn_push(m, 1'b1, addrs[i], {$urandom, $urandom}, {$urandom, $urandom});
+    mem_fn_push(m, 1'b0, addrs[i]);
+  end
+  mem_fn_drain(20 * addrs.size() + 200, what);
+endtask
+
+// ONE CASE FILE
+task automatic rep_random_case(input string path);
+  logic [31:0] data;
+  logic [31:0] rows;
+  logic [31:0] cols;
+  logic [41:0] words[MB_NMEM];
+  longint unsigned from;
+  int repaired;
+  int unrepairable;
+  int faulty;
+  int checked;
+  int unsigned checker_updates;
+  bit irq_en;
+  string what;
+
+  mem_begin();
+  rep_read_case(path);
+  repaired = 0;
+  unrepairable = 0;
+  for (int m = 0; m < MB_NMEM; m++) begin
+    if (rep_verdicts[m].state == MB_REP_REPAIRED) repaired++;
+    if (rep_verdicts[m].state == MB_REP_UNREP) unrepairable++;
+  end
+
+  foreach (rep_regions[i]) begin
+    sram_stuck_region(rep_regions[i].mem, rep_regions[i].addr, rep_regions[i].mask,
+                      rep_regions[i].bits, rep_regions[i].value);
+  end
+  note($sformatf("%s: %0d fault regions, %0d memories to repair, %0d unrepairable", path,
+                 rep_regions.size(), repaired, unrepairable));
+
+  // interrupt on a repair in every other run
+  irq_en = seed[0];
+  if (irq_en) wr(W10_CTRL, 32'h3);
+  rd_check(W10_CTRL, irq_en ? 32'h3 : 32'h1, '1, "window 10 CTRL");
+
+  // software MBIST with repair on
+  rep_count_clear();
+  checker_updates = 0;
+`ifdef MB_TB_REP_PORTS
+`ifndef MB_TB_GATE
+  checker_updates = dut.u_tb_rep_chain_chk.updates;
+`endif
+`endif
+  err_falls = 0;
+  wr(REG_STATUS, 32'h0000_00FF);
+  run_key(MB_TGT_MBIST);
+  from = cycle;
+  do begin
+    clocks(MEM_POLL_CYCLES);
+    rd(REG_STATUS, data);
+  end while (data[ST_SW_DONE] !== 1'b1 && cycle - from < REP_RANDOM_LIMIT);
+  check(data[ST_SW_DONE] === 1'b1, $sformatf("the repair flow did not end within %0d cycles",
+                                             REP_RANDOM_LIMIT));
+  figure("rep_flow_cycles", cycle - from);
+  figure("rep_updates", rep_updates);
+  figure("rep_shifts", rep_shifts);
+  clocks(8);
+
+  // result
+  check_eq("SW_FAIL", data[ST_SW_FAIL], rep_result_status != MB_ST_PASS);
+  rd_check(MBI_RESULT, {9'd0, rep_result_status, MB_UNIT_MBIST, rep_result_code, rep_result_item},
+           '1, "RESULT");
+  rd(W10_STATUS, data);
+  check_eq("window 10 STATUS.REPAIRED", data[W10_ST_REPAIRED], repaired != 0);
+  check_eq("window 10 STATUS.CHAIN_FAULT", data[W10_ST_CHAIN_FAULT], 1'b0);
+  check_eq("window 10 STATUS.BUSY", data[W10_ST_BUSY], 1'b0);
+
+  // one load before the March, one more when a memory took spares
+  check_eq("repair updates", rep_updates, repaired != 0 ? 2 : 1);
+  check_eq("repair shifts", rep_shifts, (repaired != 0 ? 4 : 2) * 42 * MB_NMEM);
+
+  // solution file against the brute-force verdicts
+  rd(W10_STATE, data);
+  for (int m = 0; m < MB_NMEM; m++) begin
+    what = $sformatf("memory %0d", m);
+    check_eq({what, ": STATE"}, data[2*m+:2], rep_verdicts[m].state);
+    rd(W10_ROWS0 + 16'(8 * m), rows);
+    rd(W10_ROWS0 + 16'(8 * m + 4), cols);
+    words[m] = rep_word_of(rows, cols);
+    check_eq({what, ": ROWS reserved bits"}, rows & ~32'h1FFF_1FFF, 0);
+    check_eq({what, ": COLS reserved bits"}, cols & ~32'h0000_FFFF, 0);
+    if (rep_verdicts[m].state == MB_REP_REPAIRED) begin
+      check_eq({what, ": spares used"}, rep_spares_of(words[m]), rep_verdicts[m].spares);
+    end else begin
+      check_eq({what, ": ROWS of an entry without repair"}, rows, 0);
+      check_eq({what, ": COLS of an entry without repair"}, cols, 0);
+    end
+    check(sram_rep_word(m) === words[m], $sformatf(
+          "%s: macro repair word %h, solution file %h", what, sram_rep_word(m), words[m]));
+  end
+
+  // every injected cell of a repaired memory is replaced
+  checked = 0;
+  foreach (rep_regions[i]) begin
+    int m;
+    int left;
+    m = rep_regions[i].mem;
+    if (rep_verdicts[m].state != MB_REP_REPAIRED) continue;
+    left = rep_uncovered(rep_regions[i], words[m]);
+    checked++;
+    check(left == 0, $sformatf("memory %0d: %0d cells of %s %03h/%03h bits %h left by %h", m, left,
+                               rep_regions[i].kind, rep_regions[i].addr, rep_regions[i].mask,
+                               rep_regions[i].bits, words[m]));
+  end
+  figure("rep_regions_covered", checked);
+
+  // error output, fault collector and interrupt
+  rd(FLT_STATUS, data);
+  if (unrepairable == 0) begin
+    check(err_n === 1'b1 && err_falls == 0, "err_n_o fell in a run that repaired every memory");
+    check_eq("flt STATUS", data & 32'hFFFF, 0);
+    check_eq("irq_o", irq, irq_en && repaired != 0);
+    if (irq_en && repaired != 0) begin
+      wr(W10_STATUS, 32'h1 << W10_ST_REPAIRED);
+      clocks(3);
+      check_eq("irq_o after STATUS.REPAIRED is cleared", irq, 1'b0);
+    end
+  end else begin
+    logic [31:0] first;
+    check(err_n === 1'b0, "err_n_o high after a run with an unrepairable memory");
+    check_eq("flt STATUS.MEM", data[MB_SRC_MEM], 1'b1);
+    rd(FLT_COUNT0 + 16'(4 * (MB_SRC_MEM / 4)), data);
+    check_eq("MEM events", data[8*(MB_SRC_MEM%4)+:8], unrepairable);
+    rd(FLT_FIRST, first);
+    check(first[31] && first[3:0] == 4'(MB_SRC_MEM) && first[15:8] == MB_CODE_MEM_UNREP &&
+          rep_verdicts[first[23:16]].state == MB_REP_UNREP, $sformatf(
+          "flt FIRST %h is not an unrepairable memory's event", first));
+  end
+
+  // functional traffic through the repairs
+  faulty = 0;
+  for (int m = 0; m < MB_NMEM; m++) begin
+    if (rep_verdicts[m].state != MB_REP_REPAIRED) continue;
+    rep_functional_check(m, $sformatf("memory %0d through its repair", m));
+    faulty++;
+  end
+  figure("rep_memories_read_back", faulty);
+
+`ifdef MB_TB_REP_PORTS
+`ifndef MB_TB_GATE
+  check_eq("chain checker violations", dut.u_tb_rep_chain_chk.violations, 0);
+  check_eq("updates seen by the chain checker", dut.u_tb_rep_chain_chk.updates - checker_updates,
+           rep_updates);
+`endif
+`endif
+endtask
+
 task automatic test_rep_random();
-  $display("ERROR: rep_random not written yet");
-  $display("TEST FAILED");
-  $fatal(1, "rep_random");
+  string path;
+  if (!$value$plusargs("REP_CASE=%s", path)) begin
+    path = $sformatf("dv/tests/cases/repair/%0s_%0d.txt", BUILD == 1 ? "small" : "large", seed);
+  end
+  rep_random_case(path);
+endtask
+
+// REPAIR HARDWARE OF THE MACRO MODEL
+// Repair words are forced into two macros, without the chain, and the
+// functional port must see the spares in place of the faulty array cells,
+// the faults of the spare cells themselves, and the array again once the
+// repair is gone.
+task automatic rep_sram_case(input int m);
+  logic [41:0] word;
+  int addrs[$];
+  string what;
+  what = $sformatf("memory %0d", m);
+  word = '0;
+  word[MB_REP_ROW0+:13] = {1'b1, 12'd5};
+  word[MB_REP_ROW1+:13] = {1'b1, 12'd300};
+  word[MB_REP_COL0+:8] = {1'b1, 7'd9};
+  word[MB_REP_COL1+:8] = {1'b1, 7'd63};
+  sram_rep_force(m, word);
+  check(sram_rep_word(m) === word, {what, ": forced repair word"});
+
+  sram_stuck_region(m, 5 << 3, 12'hFF8, '1, 1'b1);
+  sram_stuck_region(m, 0, 0, 64'(1) << 9, 1'b1);
+  sram_stuck_region(m, 0, 0, 64'(1) << 63, 1'b0);
+  sram_stuck_cell(m, 12'h800, 3, 1'b1);
+  sram_spare_row_stuck(m, 1, 2, 17, 1'b1);
+  sram_spare_col_stuck(m, 0, 12'h123, 1'b1);
+
+  // repaired rows and columns, the spare cell faults and one array cell left
+  addrs = '{40, 41, 47, 2400, 2402, 2407, 12'h123, 12'h124, 12'h800, 0, 4095, 1234};
+  mem_sb_forget(m);
+  foreach (addrs[i]) mem_fn_push(m, 1'b1, addrs[i], {$urandom, $urandom}, '1);
+  mem_fn_drain(200, {what, ": writes"});
+  mem_sb[m][2402][17] = 1'b1;
+  mem_sb[m][12'h123][9] = 1'b1;
+  mem_sb[m][12'h800][3] = 1'b1;
+  foreach (addrs[i]) mem_fn_push(m, 1'b0, addrs[i]);
+  mem_fn_drain(200, {what, ": reads through the repair"});
+
+  // spare faults cleared: every address correct but the one left in the array
+  sram_clear_spare_faults(m);
+  foreach (addrs[i]) mem_fn_push(m, 1'b1, addrs[i], {$urandom, $urandom}, {$urandom, $urandom});
+  mem_fn_drain(200, {what, ": masked writes"});
+  mem_sb[m][12'h800][3] = 1'b1;
+  foreach (addrs[i]) mem_fn_push(m, 1'b0, addrs[i]);
+  mem_fn_drain(200, {what, ": reads without spare faults"});
+
+  // no repair: the array faults show again
+  sram_rep_force(m, '0);
+  mem_sb_forget(m);
+  foreach (addrs[i]) mem_fn_push(m, 1'b1, addrs[i], '0, '1);
+  mem_fn_drain(200, {what, ": writes without repair"});
+  foreach (addrs[i]) begin
+    if (addrs[i] >> 3 == 5) mem_sb[m][addrs[i]] = '1;
+    mem_sb[m][addrs[i]][9] = 1'b1;
+    mem_sb[m][addrs[i]][63] = 1'b0;
+  end
+  mem_sb[m][12'h800][3] = 1'b1;
+  foreach (addrs[i]) mem_fn_push(m, 1'b0, addrs[i]);
+  mem_fn_drain(200, {what, ": reads without repair"});
+endtask
+
+task automatic test_rep_sram_model();
+  mem_begin();
+  rep_sram_case(1);
+  rep_sram_case(MB_NMEM - 1);
+  sram_clear_faults();
 endtask
