@@ -155,7 +155,7 @@ package mb_tlm_pkg;
       parent[MB_STG_IMG] = MB_STG_CLK;
       wdog[MB_STG_SUP] = 32_768;
       wdog[MB_STG_CLK] = 8_192;
-      wdog[MB_STG_MEM] = 262_144;
+      wdog[MB_STG_MEM] = 786_432;
       wdog[MB_STG_LOGIC] = 2_097_152;
       wdog[MB_STG_IMG] = 1_048_576;
     endfunction
@@ -474,6 +474,7 @@ package mb_tlm_pkg;
 
   `include "mb_tlm_clk.svh"
 `include "mb_tlm_mem.svh"
+  `include "mb_tlm_rep.svh"
 `include "mb_tlm_lbist.svh"
 `include "mb_tlm_post.svh"
   `include "mb_tlm_eng.svh"

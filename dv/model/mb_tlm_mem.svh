@@ -204,12 +204,12 @@ class mb_tlm_mem;
     if (fault.kind == MEM_FAULT_STUCK) words[m][fault.addr][fault.bit_index] = fault.value;
   endfunction
 
-  function void clear_faults();
+  virtual function void clear_faults();
     foreach (faults[m]) faults[m].delete();
     decay_mem = -1;
   endfunction
 
-  function void sram_write(int m, int a, logic [63:0] data);
+  virtual function void sram_write(int m, int a, logic [63:0] data);
     logic [63:0] old_word;
     logic [63:0] new_word;
     old_word = words[m][a];
@@ -243,7 +243,7 @@ class mb_tlm_mem;
     end
   endfunction
 
-  function logic [63:0] sram_read(int m, int a);
+  virtual function logic [63:0] sram_read(int m, int a);
     logic [63:0] word;
     word = words[m][a];
     for (int i = 0; i < faults[m].size(); i++) begin
@@ -320,7 +320,7 @@ class mb_tlm_mem;
   endfunction
 
   // run_destructive(): a run of the selected program on every enabled memory
-  function void run_destructive();
+  virtual function void run_destructive();
     clear_result();
     if (!program_valid()) begin
       status = MB_ST_FAIL;
@@ -406,7 +406,7 @@ class mb_tlm_mem;
     return 0;
   endfunction
 
-  function longint unsigned run_ops();
+  virtual function longint unsigned run_ops();
     longint unsigned longest;
     longest = 0;
     foreach (lane_ops[g]) if (lane_ops[g] > longest) longest = lane_ops[g];
@@ -414,7 +414,7 @@ class mb_tlm_mem;
   endfunction
 
   // events(top): the run's fault events, budget skips first
-  function void events(mb_tlm top);
+  virtual function void events(mb_tlm top);
     if (code == MB_CODE_MEM_CFG) begin
       top.flt_event(MB_SRC_MEM_CFG, MB_CODE_MEM_CFG, item);
       return;
