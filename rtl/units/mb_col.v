@@ -23,6 +23,7 @@ module mb_col #(
     output wire [    DW-1:0] ram_wdata_o,
     output wire [    DW-1:0] ram_wmask_o,
     input  wire [    DW-1:0] ram_rdata_i,
+    input  wire              hold_i,
     input  wire              tst_own_i,
     input  wire              tst_valid_i,
     input  wire              tst_we_i,
@@ -140,7 +141,8 @@ module mb_col #(
     if (!rst_clk_n) begin
       ready_q <= 1'b0;
     end else begin
-      ready_q <= !frz && !tst_own_i && !dirty_q && !restore_go && !restore_taken && !tst_dirty;
+      ready_q <= !frz && !tst_own_i && !hold_i && !dirty_q && !restore_go && !restore_taken &&
+          !tst_dirty;
     end
   end
 

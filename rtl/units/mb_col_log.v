@@ -11,6 +11,7 @@ module mb_col_log #(
     input  wire                               clk,
     input  wire                               rst_n,
     input  wire                               clr_i,
+    input  wire                               quiet_i,
     input  wire [                  NLANE-1:0] evt_valid_i,
     input  wire [            NLANE*MEM_W-1:0] evt_mem_i,
     input  wire [               NLANE*AW-1:0] evt_addr_i,
@@ -50,9 +51,9 @@ module mb_col_log #(
   reg     [  NBANK-1:0] bank_we;
   reg     [        1:0] bank_waddr   [0:NBANK-1];
   reg     [ENTRY_W-1:0] bank_wdata   [0:NBANK-1];
-  reg     [  MEM_W-1:0] bank_wmem    [0:NBANK-1];
+  reg     [    MEM_W:0] bank_wmem    [0:NBANK-1];
   wire    [ENTRY_W-1:0] bank_rdata   [0:NBANK-1];
-  wire    [  MEM_W-1:0] bank_rmem    [0:NBANK-1];
+  wire    [    MEM_W:0] bank_rmem    [0:NBANK-1];
   reg     [        1:0] rd_bank_q;
   reg     [  CNT_W-1:0] evt_ptr_q;
   reg                   evt_pend_q;
@@ -99,7 +100,7 @@ module mb_col_log #(
       bank_we[b]    = 1'b0;
       bank_waddr[b] = 2'd0;
       bank_wdata[b] = {ENTRY_W{1'b0}};
-      bank_wmem[b]  = {MEM_W{1'b0}};
+      bank_wmem[b]  = {(MEM_W + 1) {1'b0}};
       for (l = 0; l < NLANE; l = l + 1) begin
         if (keep[l] && pos[l][1:0] == b[1:0]) begin
           bank_we[b] = 1'b1;
@@ -111,7 +112,7 @@ module mb_col_log #(
             evt_op_i[l*OP_W+:OP_W],
             evt_bits_i[l*DW+:DW]
           };
-          bank_wmem[b] = evt_mem_i[l*MEM_W+:MEM_W];
+          bank_wmem[b] = {quiet_i, evt_mem_i[l*MEM_W+:MEM_W]};
         end
       end
     end
@@ -137,8 +138,9 @@ module mb_col_log #(
           .rdata_o(bank_rdata[g])
       );
 
+      // The memory of each entry for its fault event, and whether the entry is quiet.
       mb_ram_rf #(
-          .WIDTH (MEM_W),
+          .WIDTH (MEM_W + 1),
           .DEPTH (BANK_DEPTH),
           .ADDR_W(2)
       ) u_mem (
@@ -195,8 +197,8 @@ module mb_col_log #(
       end
       evt_pend_q <= evt_go;
       evt_bank_q <= evt_ptr_q[1:0];
-      flt_evt_o  <= evt_pend_q;
-      flt_mem_o  <= bank_rmem[evt_bank_q];
+      flt_evt_o  <= evt_pend_q && !bank_rmem[evt_bank_q][MEM_W];
+      flt_mem_o  <= bank_rmem[evt_bank_q][MEM_W-1:0];
     end
   end
 
