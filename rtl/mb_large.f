@@ -27,6 +27,9 @@ rtl/units/mb_mbist_lane.v
 rtl/units/mb_mbist_regs.v
 rtl/units/mb_mbist_bira.v
 rtl/units/mb_mbist_dispatch.v
+rtl/units/mb_mbist_flow.v
+rtl/units/mb_mbist_rep_load.v
+rtl/units/mb_mbist_rep.v
 rtl/units/mb_mbist.v
 rtl/units/mb_pm_lane.v
 rtl/units/mb_pm.v
