@@ -15,6 +15,8 @@ module mb_mbist_chk #(
     input logic [       7:0] budget,
     input logic [       7:0] held_sum,
     input logic [  NMEM-1:0] fail_valid,
+    input logic [  NGRP-1:0] evt_valid,
+    input logic [NGRP*4-1:0] evt_mem,
     input logic [       4:0] log_count,
     input logic [  NMEM-1:0] ram_cs
 );
@@ -52,6 +54,18 @@ module mb_mbist_chk #(
 
   a_one_memory_per_lane :
   assert property (@(posedge clk) disable iff (!rst_n) group_own_multi == '0);
+
+  // The lane releases a memory after its drain, which also ends the memory's
+  // analysis, so every group event must come while the lane still holds it.
+  logic [NGRP-1:0] evt_late;
+  always_comb begin
+    for (int g = 0; g < NGRP; g++) begin
+      evt_late[g] = evt_valid[g] && !own[evt_mem[4*g+:4]];
+    end
+  end
+
+  a_event_before_end :
+  assert property (@(posedge clk) disable iff (!rst_n) evt_late == '0);
 
   a_log_bound :
   assert property (@(posedge clk) disable iff (!rst_n) log_count <= 5'd16);
@@ -103,6 +117,8 @@ bind mb_mbist mb_mbist_chk #(
     .budget    (budget),
     .held_sum  (u_dispatch.u_pwr.sum_q),
     .fail_valid(col_fail),
+    .evt_valid (ge_valid),
+    .evt_mem   (ge_mem),
     .log_count (log_count),
     .ram_cs    (ram_cs_o)
 );

@@ -1,4 +1,5 @@
-// Memory self-test engine with run control, register window, lane dispatch and failure log.
+// Memory self-test engine with run control, register window, lane dispatch, failure log and repair.
+`include "mb_widths.vh"
 module mb_mbist #(
     parameter integer NMEM = 16,
     parameter integer NGRP = 4,
@@ -22,16 +23,19 @@ module mb_mbist #(
     input  wire                   rb_rd_i,
     output wire [           31:0] rb_rdata_o,
     output wire                   rb_err_o,
+    input  wire                   rep_rb_sel_i,
+    output wire [           31:0] rep_rb_rdata_o,
+    output wire                   rep_rb_err_o,
     // engine handshake
     input  wire                   start_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Mode bits [7:3] are reserved for this engine.
-    input  wire [            7:0] mode_i,
+    // Mode bits [7:4] are reserved for this engine.
+    input  wire [ `MB_MODE_W-1:0] mode_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire                   abort_i,
     output reg                    busy_o,
     output reg                    done_o,
-    output reg  [           22:0] result_o,
+    output reg  [  `MB_RES_W-1:0] result_o,
     // transparent slice
     input  wire [            3:0] slice_mem_i,
     input  wire [           12:0] slice_words_i,
@@ -40,12 +44,12 @@ module mb_mbist #(
     // fault events
     output reg                    mem_flt_evt_o,
     output reg                    mem_flt_cause_o,
-    output reg  [            7:0] mem_flt_code_o,
-    output reg  [            7:0] mem_flt_item_o,
+    output reg  [ `MB_CODE_W-1:0] mem_flt_code_o,
+    output reg  [ `MB_ITEM_W-1:0] mem_flt_item_o,
     output reg                    cfg_flt_evt_o,
     output reg                    cfg_flt_cause_o,
-    output reg  [            7:0] cfg_flt_code_o,
-    output reg  [            7:0] cfg_flt_item_o,
+    output reg  [ `MB_CODE_W-1:0] cfg_flt_code_o,
+    output reg  [ `MB_ITEM_W-1:0] cfg_flt_item_o,
     // functional ports
     input  wire [       NMEM-1:0] fn_valid_i,
     output wire [       NMEM-1:0] fn_ready_o,
@@ -61,7 +65,13 @@ module mb_mbist #(
     output wire [NMEM*MEM_AW-1:0] ram_addr_o,
     output wire [NMEM*MEM_DW-1:0] ram_wdata_o,
     output wire [NMEM*MEM_DW-1:0] ram_wmask_o,
-    input  wire [NMEM*MEM_DW-1:0] ram_rdata_i
+    input  wire [NMEM*MEM_DW-1:0] ram_rdata_i,
+    // repair chain
+    output wire                   rep_shift_o,
+    output wire                   rep_sdo_o,
+    input  wire                   rep_sdi_i,
+    output wire                   rep_upd_o,
+    output wire                   rep_irq_o
 );
 
   // The shared table is included whole and each unit uses a few entries.
@@ -81,6 +91,7 @@ module mb_mbist #(
   localparam integer BUD_W = 8;
   localparam integer OVF_W = 16;
   localparam integer LOG_W = MEM_W + MEM_AW + ELEM_W + OP_W + MEM_DW;
+  localparam integer REP_W = `MB_REP_WORD_W;
 
   // CTRL FIELDS
   localparam integer CTRL_SEL = 0;
@@ -94,6 +105,11 @@ module mb_mbist #(
   localparam [2:0] ST_LAUNCH = 3'd2;
   localparam [2:0] ST_RUN = 3'd3;
   localparam [2:0] ST_RESULT = 3'd4;
+  localparam [2:0] ST_FLOW = 3'd5;
+
+  // MODE BITS
+  localparam integer MODE_TRN = 2;
+  localparam integer MODE_LOAD = 3;
 
   localparam [7:0] ITEM_NONE = 8'hFF;
 
@@ -126,6 +142,9 @@ module mb_mbist #(
   reg  [  NMEM-1:0] skip_map_q;
   reg  [MEM_AW-1:0] tr_next_q;
   reg               dirty_any_q;
+  reg               run_rep_q;  // repair flow
+  reg               run_load_q;  // repair load only
+  reg               flow_start_q;
 
   wire [  NGRP-1:0] lane_fin;
   wire [MEM_AW-1:0] next_addr;
@@ -138,7 +157,34 @@ module mb_mbist #(
   reg  [       7:0] check_item;
   reg  [       7:0] fail_item;
   reg  [       7:0] skip_item;
+  reg  [       7:0] bad_item;
+  reg               bad_spare;
   reg  [      22:0] result_d;
+
+  // REPAIR FLOW LINKS
+  wire              rep_en;
+  wire              flow_done;
+  wire              flow_busy;
+  wire              flow_lane_start;
+  wire [  NMEM-1:0] flow_mask;
+  wire              flow_ana_en;
+  wire [4*NMEM-1:0] flow_avail;
+  wire              flow_hold;
+  wire              flow_repaired;
+  wire              flow_chain;
+  wire [ MEM_W-1:0] flow_chain_mem;
+  wire [  NMEM-1:0] flow_unrep;
+  wire [  NMEM-1:0] flow_spare;
+  wire [       4:0] flow_count;
+  wire              flow_flt_req;
+  wire [       7:0] flow_flt_code;
+  wire [       7:0] flow_flt_item;
+  wire [  NMEM-1:0] fail_map_view;
+
+  wire              rep_run = run_rep_q || run_load_q;
+
+  // A slice is always transparent and never loads the chain.
+  wire              start_load = mode_i[MODE_LOAD] && (mode_i[1:0] != MB_OWN_SLICE);
 
   reg               run_mem_en;
 
@@ -176,6 +222,8 @@ module mb_mbist #(
   always @(*) begin
     fail_item = 8'd0;
     skip_item = 8'd0;
+    bad_item  = 8'd0;
+    bad_spare = 1'b0;
     for (i = NMEM - 1; i >= 0; i = i - 1) begin
       if (fail_map_q[i]) begin
         fail_item = i[7:0];
@@ -183,15 +231,27 @@ module mb_mbist #(
       if (skip_map_q[i]) begin
         skip_item = i[7:0];
       end
+      if (flow_unrep[i] || flow_spare[i]) begin
+        bad_item  = i[7:0];
+        bad_spare = flow_spare[i];
+      end
     end
     if (abort_seen_q || abort_i) begin
       result_d = {MB_ST_ABORTED, MB_UNIT_MBIST, MB_CODE_NONE, 8'd0};
     end else if (cfg_err_q) begin
       result_d = {MB_ST_FAIL, MB_UNIT_MBIST, MB_CODE_MEM_CFG, cfg_item_q};
-    end else if (|fail_map_q) begin
+    end else if (rep_run && flow_chain) begin
+      result_d = {MB_ST_FAIL, MB_UNIT_MBIST, MB_CODE_MEM_CHAIN, 4'd0, flow_chain_mem};
+    end else if (rep_run && (|(flow_unrep | flow_spare))) begin
+      result_d = {
+        MB_ST_FAIL, MB_UNIT_MBIST, bad_spare ? MB_CODE_MEM_SPARE : MB_CODE_MEM_UNREP, bad_item
+      };
+    end else if (!rep_run && (|fail_map_q)) begin
       result_d = {MB_ST_FAIL, MB_UNIT_MBIST, MB_CODE_MEM_FAIL, fail_item};
     end else if (|skip_map_q) begin
       result_d = {MB_ST_FAIL, MB_UNIT_MBIST, MB_CODE_MEM_BUDGET, skip_item};
+    end else if (rep_run && flow_count != 5'd0) begin
+      result_d = {MB_ST_PASS, MB_UNIT_MBIST, MB_CODE_MEM_REPAIRED, 3'd0, flow_count};
     end else begin
       result_d = {MB_ST_PASS, MB_UNIT_MBIST, MB_CODE_NONE, 8'd0};
     end
@@ -216,9 +276,13 @@ module mb_mbist #(
       skip_map_q   <= {NMEM{1'b0}};
       tr_next_q    <= {MEM_AW{1'b0}};
       dirty_any_q  <= 1'b0;
+      run_rep_q    <= 1'b0;
+      run_load_q   <= 1'b0;
+      flow_start_q <= 1'b0;
     end else begin
       done_o <= 1'b0;
       lane_start_q <= 1'b0;
+      flow_start_q <= 1'b0;
       dirty_any_q <= |col_dirty;
       if (state_q != ST_IDLE) begin
         fail_map_q <= fail_map_q | col_fail;
@@ -236,7 +300,9 @@ module mb_mbist #(
           end else if (start_i) begin
             state_q      <= ST_CHECK;
             busy_o       <= 1'b1;
-            run_trn_q    <= mode_i[2];
+            run_load_q   <= start_load;
+            run_trn_q    <= mode_i[MODE_TRN] && !start_load;
+            run_rep_q    <= rep_en && !mode_i[MODE_TRN] && !start_load;
             abort_seen_q <= 1'b0;
             cfg_err_q    <= 1'b0;
             launched_q   <= 1'b0;
@@ -258,10 +324,14 @@ module mb_mbist #(
           if (abort_i) begin
             state_q      <= ST_RESULT;
             abort_seen_q <= 1'b1;
-          end else if (check_err) begin
+          end else if (check_err && !run_load_q) begin
             state_q    <= ST_RESULT;
             cfg_err_q  <= 1'b1;
             cfg_item_q <= check_item;
+          end else if (rep_run) begin
+            state_q      <= ST_FLOW;
+            flow_start_q <= 1'b1;
+            launched_q   <= 1'b1;
           end else begin
             state_q      <= ST_LAUNCH;
             lane_start_q <= 1'b1;
@@ -281,6 +351,15 @@ module mb_mbist #(
             abort_seen_q <= 1'b1;
           end
           if (&lane_fin && !dirty_any_q && !(|col_dirty)) begin
+            state_q <= ST_RESULT;
+          end
+        end
+
+        ST_FLOW: begin
+          if (abort_i) begin
+            abort_seen_q <= 1'b1;
+          end
+          if (flow_done) begin
             state_q <= ST_RESULT;
           end
         end
@@ -317,10 +396,14 @@ module mb_mbist #(
       cfg_flt_code_o  <= MB_CODE_NONE;
       cfg_flt_item_o  <= 8'd0;
     end else begin
-      mem_flt_evt_o   <= log_evt;
-      mem_flt_cause_o <= log_evt;
+      mem_flt_evt_o   <= log_evt || flow_flt_req;
+      mem_flt_cause_o <= log_evt || flow_flt_req;
       mem_flt_code_o  <= MB_CODE_MEM_FAIL;
       mem_flt_item_o  <= {4'd0, log_evt_mem};
+      if (flow_flt_req && !log_evt) begin
+        mem_flt_code_o <= flow_flt_code;
+        mem_flt_item_o <= flow_flt_item;
+      end
       cfg_flt_evt_o   <= arb_skip_evt;
       cfg_flt_cause_o <= arb_skip_evt;
       cfg_flt_code_o  <= MB_CODE_MEM_BUDGET;
@@ -368,7 +451,7 @@ module mb_mbist #(
       .rb_err_o      (rb_err_o),
       .busy_i        (busy_o),
       .result_i      (result_o),
-      .fail_map_i    (fail_map_q),
+      .fail_map_i    (fail_map_view),
       .skip_map_i    (skip_map_q),
       .tr_next_i     (tr_next_q),
       .ctrl_o        (ctrl),
@@ -394,6 +477,10 @@ module mb_mbist #(
   wire [NGRP*ELEM_W-1:0] ge_elem;
   wire [  NGRP*OP_W-1:0] ge_op;
   wire [NGRP*MEM_DW-1:0] ge_bits;
+  wire [       NGRP-1:0] res_valid;
+  wire [     2*NGRP-1:0] res_state;
+  wire [ NGRP*REP_W-1:0] res_word;
+  wire [ NGRP*MEM_W-1:0] res_mem;
 
   mb_mbist_dispatch #(
       .NMEM   (NMEM),
@@ -415,7 +502,7 @@ module mb_mbist #(
       .rst_clk_n    (rst_clk_n),
       .rst_ret_clk_n(rst_ret_clk_n),
       .frz          (frz),
-      .start_i      (lane_start_q),
+      .start_i      (lane_start_q || flow_lane_start),
       .abort_i      (abort_i),
       .trn_i        (run_trn_q),
       .run_mem_i    (run_mem_q),
@@ -428,11 +515,18 @@ module mb_mbist #(
       .skip_evt_o   (arb_skip_evt),
       .skip_mem_o   (arb_skip_mem),
       .ctrl_i       (ctrl),
-      .mem_en_i     (mem_en),
+      .mem_en_i     (run_rep_q ? flow_mask : mem_en),
       .budget_i     (budget),
       .weight_i     (weight),
       .pause_i      (pause),
       .ucode_i      (ucode),
+      .hold_i       (flow_hold),
+      .ana_en_i     (flow_ana_en),
+      .avail_i      (flow_avail),
+      .res_valid_o  (res_valid),
+      .res_state_o  (res_state),
+      .res_word_o   (res_word),
+      .res_mem_o    (res_mem),
       .evt_valid_o  (ge_valid),
       .evt_mem_o    (ge_mem),
       .evt_addr_o   (ge_addr),
@@ -468,6 +562,7 @@ module mb_mbist #(
       .clk        (clk),
       .rst_n      (rst_clk_n),
       .clr_i      (log_clr),
+      .quiet_i    (run_rep_q),
       .evt_valid_i(ge_valid),
       .evt_mem_i  (ge_mem),
       .evt_addr_i (ge_addr),
@@ -482,5 +577,120 @@ module mb_mbist #(
       .flt_evt_o  (log_evt),
       .flt_mem_o  (log_evt_mem)
   );
+
+  // REPAIR FLOW
+  assign fail_map_view = run_load_q ? {NMEM{1'b0}} : run_rep_q ? (flow_unrep | flow_spare) :
+      fail_map_q;
+
+  wire                  sol_wr;
+  wire [     MEM_W-1:0] sol_mem;
+  wire [           1:0] sol_state;
+  wire [     REP_W-1:0] sol_word;
+  wire [    2*NMEM-1:0] sol_state_file;
+  wire [NMEM*REP_W-1:0] sol_word_file;
+  wire                  load;
+  wire                  load_abort;
+  wire                  load_busy;
+  wire                  load_done;
+  wire                  load_ok;
+  wire                  load_fault;
+  wire [     MEM_W-1:0] load_mem;
+
+  mb_mbist_flow #(
+      .NMEM  (NMEM),
+      .NGRP  (NGRP),
+      .MEM_AW(MEM_AW),
+      .MEM_DW(MEM_DW),
+      .MEM_CW(MEM_CW),
+      .MEM_W (MEM_W)
+  ) u_flow (
+      .clk         (clk),
+      .rst_n       (rst_clk_n),
+      .start_i     (flow_start_q),
+      .load_only_i (run_load_q),
+      .abort_i     (abort_i),
+      .mem_en_i    (mem_en),
+      .done_o      (flow_done),
+      .busy_o      (flow_busy),
+      .lane_start_o(flow_lane_start),
+      .pass_mask_o (flow_mask),
+      .ana_en_o    (flow_ana_en),
+      .avail_o     (flow_avail),
+      .lane_fin_i  (lane_fin),
+      .evt_valid_i (ge_valid),
+      .evt_mem_i   (ge_mem),
+      .evt_addr_i  (ge_addr),
+      .evt_bits_i  (ge_bits),
+      .res_valid_i (res_valid),
+      .res_state_i (res_state),
+      .res_word_i  (res_word),
+      .res_mem_i   (res_mem),
+      .sol_wr_o    (sol_wr),
+      .sol_mem_o   (sol_mem),
+      .sol_state_o (sol_state),
+      .sol_word_o  (sol_word),
+      .sol_word_i  (sol_word_file),
+      .load_o      (load),
+      .load_abort_o(load_abort),
+      .hold_o      (flow_hold),
+      .load_busy_i (load_busy),
+      .load_done_i (load_done),
+      .load_fault_i(load_fault),
+      .load_mem_i  (load_mem),
+      .repaired_o  (flow_repaired),
+      .chain_o     (flow_chain),
+      .chain_mem_o (flow_chain_mem),
+      .unrep_map_o (flow_unrep),
+      .spare_map_o (flow_spare),
+      .count_o     (flow_count),
+      .evt_ready_i (!log_evt),
+      .flt_req_o   (flow_flt_req),
+      .flt_code_o  (flow_flt_code),
+      .flt_item_o  (flow_flt_item)
+  );
+
+  // SOLUTION FILE AND LOADER
+  mb_mbist_rep #(
+      .NMEM(NMEM)
+  ) u_rep (
+      .clk            (clk),
+      .rst_clk_n      (rst_clk_n),
+      .rst_ret_clk_n  (rst_ret_clk_n),
+      .frz            (frz),
+      .rb_sel_i       (rep_rb_sel_i),
+      .rb_addr_i      (rb_addr_i),
+      .rb_wdata_i     (rb_wdata_i),
+      .rb_wr_i        (rb_wr_i),
+      .rb_rd_i        (rb_rd_i),
+      .rb_rdata_o     (rep_rb_rdata_o),
+      .rb_err_o       (rep_rb_err_o),
+      .en_o           (rep_en),
+      .flow_busy_i    (flow_busy),
+      .flow_repaired_i(flow_repaired),
+      .sol_wr_i       (sol_wr),
+      .sol_mem_i      (sol_mem),
+      .sol_state_i    (sol_state),
+      .sol_word_i     (sol_word),
+      .sol_state_o    (sol_state_file),
+      .sol_word_o     (sol_word_file),
+      .load_i         (load),
+      .load_abort_i   (load_abort),
+      .load_busy_o    (load_busy),
+      .load_done_o    (load_done),
+      .load_ok_o      (load_ok),
+      .load_fault_o   (load_fault),
+      .load_mem_o     (load_mem),
+      .rep_shift_o    (rep_shift_o),
+      .rep_sdo_o      (rep_sdo_o),
+      .rep_sdi_i      (rep_sdi_i),
+      .rep_upd_o      (rep_upd_o),
+      .irq_o          (rep_irq_o)
+  );
+
+  // The flow keeps its own record of the entries it wrote, and only a chain fault
+  // matters at the end of a load.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_rep = ^{sol_state_file, load_ok};
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

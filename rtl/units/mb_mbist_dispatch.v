@@ -1,4 +1,5 @@
 // Lane dispatch of the memory-test engine: lanes, power budget, group buses, collars and fail mux.
+`include "mb_widths.vh"
 module mb_mbist_dispatch #(
     parameter integer NMEM = 16,
     parameter integer NGRP = 4,
@@ -39,6 +40,14 @@ module mb_mbist_dispatch #(
     input  wire [  NMEM*WT_W-1:0] weight_i,
     input  wire [    PAUSE_W-1:0] pause_i,
     input  wire [   NUC*UC_W-1:0] ucode_i,
+    // repair
+    input  wire                   hold_i,
+    input  wire                   ana_en_i,
+    input  wire [     4*NMEM-1:0] avail_i,
+    output wire [       NGRP-1:0] res_valid_o,
+    output wire [     2*NGRP-1:0] res_state_o,
+    output wire [NGRP*`MB_REP_WORD_W-1:0] res_word_o,
+    output wire [ NGRP*MEM_W-1:0] res_mem_o,
     // group fail events
     output wire [       NGRP-1:0] evt_valid_o,
     output wire [ NGRP*MEM_W-1:0] evt_mem_o,
@@ -277,6 +286,7 @@ module mb_mbist_dispatch #(
           .ram_wdata_o  (ram_wdata_o[m*MEM_DW+:MEM_DW]),
           .ram_wmask_o  (ram_wmask_o[m*MEM_DW+:MEM_DW]),
           .ram_rdata_i  (ram_rdata_i[m*MEM_DW+:MEM_DW]),
+          .hold_i       (hold_i),
           .tst_own_i    (gb_own_q[m]),
           .tst_valid_i  (gb_valid_q[GRP] && gb_mem_q[GRP*LM_W+:LM_W] == IDX[LM_W-1:0]),
           .tst_we_i     (gb_we_q[GRP]),
@@ -333,6 +343,64 @@ module mb_mbist_dispatch #(
           ge_q[g*GE_W+:GE_W];
     end
   endgenerate
+
+  // REPAIR ANALYSIS
+  // The lane's release comes 15 cycles after its last operation and 9 cycles after
+  // the last group event of the memory, so it also ends the analysis.
+  localparam integer REP_W = `MB_REP_WORD_W;
+
+  reg [     4*NGRP-1:0] avail_q;
+  reg [ NGRP*MEM_W-1:0] end_mem_q;
+
+  generate
+    for (g = 0; g < NGRP; g = g + 1) begin : g_ana
+      localparam integer BASE = g * MPG;
+      localparam [MEM_W-1:0] BASE_ID = BASE[MEM_W-1:0];
+
+      wire [MEM_W-1:0] lane_mem;
+      wire [      2:0] res_count;
+
+      assign lane_mem = BASE_ID + {{(MEM_W - LM_W) {1'b0}}, lane_req_mem[g*LM_W+:LM_W]};
+
+      always @(posedge clk or negedge rst_clk_n) begin
+        if (!rst_clk_n) begin
+          avail_q[g*4+:4]           <= 4'hF;
+          end_mem_q[g*MEM_W+:MEM_W] <= {MEM_W{1'b0}};
+        end else begin
+          avail_q[g*4+:4] <= avail_i[lane_mem*4+:4];
+          if (lane_rel[g]) begin
+            end_mem_q[g*MEM_W+:MEM_W] <= lane_mem;
+          end
+        end
+      end
+
+      mb_mbist_bira #(
+          .AW(MEM_AW),
+          .DW(MEM_DW),
+          .CW(MEM_CW)
+      ) u_bira (
+          .clk        (clk),
+          .rst_n      (rst_clk_n),
+          .clr_i      (start_i),
+          .en_i       (ana_en_i),
+          .avail_i    (avail_q[g*4+:4]),
+          .evt_valid_i(ge_q[g*GE_W]),
+          .evt_addr_i (ge_q[g*GE_W+1+MEM_W+:MEM_AW]),
+          .evt_bits_i (ge_q[g*GE_W+GE_W-MEM_DW+:MEM_DW]),
+          .end_i      (lane_rel[g]),
+          .res_valid_o(res_valid_o[g]),
+          .res_state_o(res_state_o[g*2+:2]),
+          .res_word_o (res_word_o[g*REP_W+:REP_W]),
+          .res_count_o(res_count)
+      );
+
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused_count = ^res_count;
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+  endgenerate
+
+  assign res_mem_o  = end_mem_q;
 
   assign fin_o      = lane_fin;
   assign dirty_o    = col_dirty;

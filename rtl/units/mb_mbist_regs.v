@@ -1,4 +1,5 @@
 // Register window of the memory-test engine: configuration, log clear and read mux.
+`include "mb_widths.vh"
 module mb_mbist_regs #(
     parameter integer NMEM = 16,
     parameter integer MEM_AW = 12,
@@ -30,7 +31,7 @@ module mb_mbist_regs #(
     output wire                  rb_err_o,
     // run state
     input  wire                  busy_i,
-    input  wire [          22:0] result_i,
+    input  wire [`MB_RES_W-1:0] result_i,
     input  wire [      NMEM-1:0] fail_map_i,
     input  wire [      NMEM-1:0] skip_map_i,
     input  wire [    MEM_AW-1:0] tr_next_i,
