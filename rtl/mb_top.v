@@ -56,6 +56,10 @@ module mb_top (
     ram_wdata_o,
     ram_wmask_o,
     ram_rdata_i,
+    rep_shift_o,
+    rep_sdo_o,
+    rep_sdi_i,
+    rep_upd_o,
     rts_win_i,
     rts_busy_o,
     post_done_o,
@@ -147,6 +151,12 @@ module mb_top (
   output wire [MB_NMEM*MB_MEM_DW-1:0] ram_wdata_o;
   output wire [MB_NMEM*MB_MEM_DW-1:0] ram_wmask_o;
   input wire [MB_NMEM*MB_MEM_DW-1:0] ram_rdata_i;
+
+  // REPAIR CHAIN
+  output wire rep_shift_o;
+  output wire rep_sdo_o;
+  input wire rep_sdi_i;
+  output wire rep_upd_o;
 
   // RADAR WINDOW AND RESULTS
   input wire rts_win_i;
@@ -245,6 +255,7 @@ module mb_top (
   wire post_busy;
   wire sw_busy;
   wire reg_irq;
+  wire rep_irq;
 
   // SCHEDULER SIDE OF THE ARBITER
   wire sched_en;
@@ -416,7 +427,7 @@ module mb_top (
       .flt_cause_i  (flt_cause),
       .flt_code_i   (flt_code),
       .flt_item_i   (flt_item),
-      .reg_irq_i    (reg_irq),
+      .reg_irq_i    (reg_irq | rep_irq),
       .flt_err_n_o  (flt_err_n),
       .irq_o        (irq_o),
       .flt_clk_clr_o(flt_clk_clr)
@@ -519,6 +530,9 @@ module mb_top (
       .rb_rd_i          (rb_rd),
       .rb_rdata_o       (rb_rdata[MB_WIN_MBIST*32+:32]),
       .rb_err_o         (rb_err[MB_WIN_MBIST]),
+      .rep_rb_sel_i     (rb_sel[MB_WIN_REP]),
+      .rep_rb_rdata_o   (rb_rdata[MB_WIN_REP*32+:32]),
+      .rep_rb_err_o     (rb_err[MB_WIN_REP]),
       .start_i          (eng_start[MB_ENG_MBIST]),
       .mode_i           (eng_mode[MB_ENG_MBIST*MB_MODE_W+:MB_MODE_W]),
       .abort_i          (eng_abort[MB_ENG_MBIST]),
@@ -550,7 +564,12 @@ module mb_top (
       .ram_addr_o       (ram_addr_o),
       .ram_wdata_o      (ram_wdata_o),
       .ram_wmask_o      (ram_wmask_o),
-      .ram_rdata_i      (ram_rdata_i)
+      .ram_rdata_i      (ram_rdata_i),
+      .rep_shift_o      (rep_shift_o),
+      .rep_sdo_o        (rep_sdo_o),
+      .rep_sdi_i        (rep_sdi_i),
+      .rep_upd_o        (rep_upd_o),
+      .rep_irq_o        (rep_irq)
   );
 
   // LOGIC TEST AND PATTERN SOURCE

@@ -16,7 +16,7 @@ module mb_reg_chk #(
     input logic              pready_o,
     input logic              pslverr_o,
     input logic [      31:0] prdata_o,
-    input logic [       9:0] rb_sel_o,
+    input logic [      10:0] rb_sel_o,
     input logic [      11:0] rb_addr_o,
     input logic [       3:0] rb_wdata_key,
     input logic              rb_wr_o,

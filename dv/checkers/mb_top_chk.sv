@@ -6,7 +6,7 @@ module mb_top_chk (
     input logic        psel,
     input logic        pwrite,
     input logic [ 2:0] pprot,
-    input logic [ 9:0] rb_sel,
+    input logic [10:0] rb_sel,
     input logic        rb_wr,
     input logic        run_req,
     input logic        chk_req,

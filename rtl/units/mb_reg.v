@@ -19,13 +19,13 @@ module mb_reg #(
     output wire         pslverr_o,
     output reg  [ 31:0] prdata_o,
     // register bus
-    output wire [  9:0] rb_sel_o,
+    output wire [ 10:0] rb_sel_o,
     output wire [ 11:0] rb_addr_o,
     output wire [ 31:0] rb_wdata_o,
     output wire         rb_wr_o,
     output wire         rb_rd_o,
-    input  wire [319:0] rb_rdata_i,
-    input  wire [  9:0] rb_err_i,
+    input  wire [351:0] rb_rdata_i,
+    input  wire [ 10:0] rb_err_i,
     // keys
     output wire         run_req_o,
     output wire [  3:0] run_tgt_o,
@@ -174,7 +174,7 @@ module mb_reg #(
   // A transfer starts whenever PSEL is high and the slave is idle, so a
   // master left in its access phase across a warm reset is still served.
   assign win = paddr_i[15:12];
-  assign mapped = (win <= LAST_WIN);
+  assign mapped = (win <= LAST_WIN) || (win == MB_WIN_REP[WIN_W-1:0]);
   assign start = psel_i & ~busy_q & ~frz;
   assign wr_start = start & pwrite_i;
   assign rd_start = start & ~pwrite_i;

@@ -105,7 +105,7 @@ module mb_seq #(
   };
   localparam [LIM_W-1:0] WDOG_SUP_RESET = 24'd32768;
   localparam [LIM_W-1:0] WDOG_CLK_RESET = 24'd8192;
-  localparam [LIM_W-1:0] WDOG_MEM_RESET = 24'd262144;
+  localparam [LIM_W-1:0] WDOG_MEM_RESET = 24'd786432;
   localparam [LIM_W-1:0] WDOG_LOGIC_RESET = 24'd2097152;
   localparam [LIM_W-1:0] WDOG_IMG_RESET = 24'd1048576;
 

@@ -129,17 +129,18 @@ module mb_seq_arb #(
   wire tgt_mbist = run_tgt_i == MB_TGT_MBIST;
   wire tgt_img = run_tgt_i == MB_TGT_IMG;
   wire tgt_sched = run_tgt_i == MB_TGT_SCHED;
+  wire tgt_repload = run_tgt_i == MB_TGT_REPLOAD;
 
   wire strap_take = !strap_seen_q && bank_ready_i && !frz;
   wire post_key = run_req_i && tgt_post && !frz;
   wire sched_key = run_req_i && tgt_sched && !frz && (HAS_RTS != 0);
-  wire sw_run = run_req_i && (tgt_lbist || tgt_mbist || tgt_img);
+  wire sw_run = run_req_i && (tgt_lbist || tgt_mbist || tgt_img || tgt_repload);
   wire sw_req = (sw_run || chk_req_i) && !frz;
   wire sw_chk = !sw_run;
 
   reg [2:0] sw_eng;
   always @* begin
-    if (sw_run && tgt_mbist) begin
+    if (sw_run && (tgt_mbist || tgt_repload)) begin
       sw_eng = MB_ENG_MBIST[2:0];
     end else if (sw_run && tgt_img) begin
       sw_eng = MB_ENG_CRC[2:0];
@@ -175,8 +176,11 @@ module mb_seq_arb #(
 
   assign post_grant_o = post_grant;
 
+  // Mode bit [3] of the memory engine is the repair load, set by its target alone.
+  wire [5:0] sw_run_mode = (tgt_mbist || tgt_repload) ?
+      {run_mode_i[5:2], tgt_repload, run_mode_i[0]} : run_mode_i;
   wire [MB_MODE_W-1:0] sw_mode = sw_chk ?
-      {1'b0, 1'b1, chk_fi_i, 3'b000, MB_OWN_SW} : {run_mode_i, MB_OWN_SW};
+      {1'b0, 1'b1, chk_fi_i, 3'b000, MB_OWN_SW} : {sw_run_mode, MB_OWN_SW};
   wire [MB_MODE_W-1:0] slice_mode = {rts_mode_i, MB_OWN_SLICE};
   wire [MB_MODE_W-1:0] post_mode = {6'd0, MB_OWN_POST};
 
