@@ -18,13 +18,15 @@ _Static_assert(MB_WIN_BASE(MB_WIN_LBIST) == MB_LBIST_BASE, "LBIST base");
 _Static_assert(MB_WIN_BASE(MB_WIN_PM) == MB_PM_BASE, "PM base");
 _Static_assert(MB_WIN_BASE(MB_WIN_CRC) == MB_CRC_BASE, "CRC base");
 _Static_assert(MB_WIN_BASE(MB_WIN_RTS) == MB_RTS_BASE, "RTS base");
-_Static_assert(MB_RTS_BASE == 0x9000u, "last window");
+_Static_assert(MB_WIN_BASE(MB_WIN_REP) == MB_REP_BASE, "REP base");
+_Static_assert(MB_WIN_REP + 1u == MB_NUM_WIN && MB_REP_BASE == 0xA000u, "last window");
 
 // Highest offsets stay inside their windows
 _Static_assert(MB_SUP_RAIL_STAT_OFFSET(7) < MB_WIN_SIZE, "SUP size");
 _Static_assert(MB_MBIST_LOG_BITS2_OFFSET(15) == 0x1FCu, "MBIST log end");
 _Static_assert(MB_LBIST_RECORD_OFFSET(63) == 0x1FCu, "LBIST record end");
 _Static_assert(MB_RTS_AGE_OFFSET(31) == 0x17Cu, "RTS age end");
+_Static_assert(MB_REP_COLS_OFFSET(15) == 0x17Cu, "REP entry end");
 
 // Register arrays do not overlap
 _Static_assert(MB_REG_STAGE_OFFSET(MB_STG_IMG) < MB_REG_PREV_RUN_OFFSET, "bank");
@@ -174,6 +176,22 @@ _Static_assert((MB_RTS_DOM_STATE_LANE_MASK >> MB_RTS_DOM_STATE_LANE_SHIFT) ==
                (MB_LBIST_LANE_SEGMENT_MASK | MB_LBIST_LANE_INTERVAL_MASK |
                 MB_LBIST_LANE_OWNER_MASK), "lane state");
 _Static_assert(MB_RTS_PRESCALE_RESET + 1u == 96000u, "1 ms tick");
+
+// WINDOW 10
+_Static_assert(MB_REP_STATE_MASK(15) == 0xC0000000u, "STATE15");
+_Static_assert(MB_REP_ROWS_OFFSET(0) > MB_REP_STATE_OFFSET &&
+               MB_REP_COLS_OFFSET(0) == MB_REP_ROWS_OFFSET(0) + 4u, "entries");
+_Static_assert((MB_REP_STATUS_REPAIRED_MASK | MB_REP_STATUS_CHAIN_FAULT_MASK |
+                MB_REP_STATUS_WR_REFUSED_MASK) == MB_REP_STATUS_W1C_MASK, "STATUS W1C");
+_Static_assert(MB_REP_CTRL_RESET == MB_REP_CTRL_EN_MASK, "repair on at reset");
+_Static_assert(MB_MODE_MB_REPLOAD_MASK >> MB_REG_RUN_CTRL_MODE_WORD_LSB == 0x2u, "MODE bit 1");
+CHECK_FIELD(MB_REP_ROWS_ROW0);
+CHECK_FIELD(MB_REP_ROWS_ROW1);
+CHECK_FIELD(MB_REP_ROWS_ROW1_EN);
+CHECK_FIELD(MB_REP_COLS_BIT0);
+CHECK_FIELD(MB_REP_COLS_BIT1);
+CHECK_FIELD(MB_REP_COLS_COL1_EN);
+CHECK_FIELD(MB_REP_STATUS_BUSY);
 
 int main(void)
 {

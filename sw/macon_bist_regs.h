@@ -83,6 +83,10 @@
 #define MB_CODE_MEM_FAIL                0x30u
 #define MB_CODE_MEM_BUDGET              0x31u
 #define MB_CODE_MEM_CFG                 0x32u
+#define MB_CODE_MEM_REPAIRED            0x33u  // PASS, item is the count of repaired memories
+#define MB_CODE_MEM_UNREP               0x34u
+#define MB_CODE_MEM_SPARE               0x35u
+#define MB_CODE_MEM_CHAIN               0x36u
 #define MB_CODE_LB_MISR                 0x40u
 #define MB_CODE_LB_TIMEOUT              0x41u
 #define MB_CODE_LB_ISO_TO               0x42u
@@ -132,6 +136,7 @@
 #define MB_TGT_MBIST                    0x2u
 #define MB_TGT_IMG                      0x3u
 #define MB_TGT_SCHED                    0x4u
+#define MB_TGT_REPLOAD                  0x5u
 
 // Engines of the run arbiter
 #define MB_NUM_ENG                      5u
@@ -160,6 +165,8 @@
 #define MB_MODE_LB_SELFCHK_MASK         0x00000040u
 #define MB_MODE_MB_TRANSPARENT_SHIFT    2u
 #define MB_MODE_MB_TRANSPARENT_MASK     0x00000004u
+#define MB_MODE_MB_REPLOAD_SHIFT        3u
+#define MB_MODE_MB_REPLOAD_MASK         0x00000008u
 
 // LBIST run modes
 #define MB_LB_RUN_RESTART               0u
@@ -190,7 +197,7 @@
 // REGISTER WINDOWS
 
 // Window numbers (PADDR[15:12])
-#define MB_NUM_WIN                      10u
+#define MB_NUM_WIN                      11u
 #define MB_WIN_REG                      0u
 #define MB_WIN_SEQ                      1u
 #define MB_WIN_FLT                      2u
@@ -201,6 +208,7 @@
 #define MB_WIN_PM                       7u
 #define MB_WIN_CRC                      8u
 #define MB_WIN_RTS                      9u
+#define MB_WIN_REP                      10u
 
 // Window bases
 #define MB_WIN_SIZE                     0x1000u
@@ -215,6 +223,7 @@
 #define MB_PM_BASE                      0x7000u
 #define MB_CRC_BASE                     0x8000u
 #define MB_RTS_BASE                     0x9000u  // large build only
+#define MB_REP_BASE                     0xA000u
 
 // WINDOW 0, MB_REG
 
@@ -371,7 +380,7 @@
 #define MB_SEQ_WDOG_LIMIT_MASK          0x00FFFFFFu
 #define MB_SEQ_WDOG0_RESET              32768u
 #define MB_SEQ_WDOG1_RESET              8192u     // clk_ref cycles
-#define MB_SEQ_WDOG2_RESET              262144u
+#define MB_SEQ_WDOG2_RESET              786432u
 #define MB_SEQ_WDOG3_RESET              2097152u
 #define MB_SEQ_WDOG4_RESET              1048576u
 
@@ -680,7 +689,8 @@
 #define MB_MBIST_RESULT_OFFSET          0x008u
 #define MB_MBIST_RESULT_MASK            0x007FFFFFu
 
-// FAIL_MAP, memory bit m in each half
+// FAIL_MAP, memory bit m in each half. After a repair flow the low half
+// holds the memories left unrepairable or with a defective spare.
 #define MB_MBIST_FAIL_MAP_OFFSET        0x00Cu
 #define MB_MBIST_FAIL_MAP_MISCOMPARE_SHIFT 0u
 #define MB_MBIST_FAIL_MAP_MISCOMPARE_MASK 0x0000FFFFu
@@ -1015,5 +1025,60 @@
 #define MB_RTS_AGE_OFFSET(i)            (0x100u + 4u * (i))
 #define MB_RTS_AGE_TICKS_SHIFT          0u
 #define MB_RTS_AGE_TICKS_MASK           0x0000FFFFu
+
+// WINDOW 10, MB_MBIST_REP
+
+// Repair states of the solution file
+#define MB_REP_NONE                     0u
+#define MB_REP_REPAIRED                 1u
+#define MB_REP_UNREP                    2u
+#define MB_REP_SPARE                    3u
+
+// CTRL
+#define MB_REP_CTRL_OFFSET              0x000u
+#define MB_REP_CTRL_EN_SHIFT            0u
+#define MB_REP_CTRL_EN_MASK             0x00000001u
+#define MB_REP_CTRL_IRQ_EN_SHIFT        1u
+#define MB_REP_CTRL_IRQ_EN_MASK         0x00000002u
+#define MB_REP_CTRL_RESET               0x00000001u
+
+// STATUS, W1C but BUSY
+#define MB_REP_STATUS_OFFSET            0x004u
+#define MB_REP_STATUS_REPAIRED_SHIFT    0u
+#define MB_REP_STATUS_REPAIRED_MASK     0x00000001u
+#define MB_REP_STATUS_CHAIN_FAULT_SHIFT 1u
+#define MB_REP_STATUS_CHAIN_FAULT_MASK  0x00000002u
+#define MB_REP_STATUS_WR_REFUSED_SHIFT  2u
+#define MB_REP_STATUS_WR_REFUSED_MASK   0x00000004u
+#define MB_REP_STATUS_BUSY_SHIFT        8u
+#define MB_REP_STATUS_BUSY_MASK         0x00000100u
+#define MB_REP_STATUS_W1C_MASK          0x00000007u
+
+// STATE, two bits per memory, kept through a warm reset
+#define MB_REP_STATE_OFFSET             0x008u
+#define MB_REP_STATE_SHIFT(m)           (2u * (m))
+#define MB_REP_STATE_MASK(m)            (0x3u << (2u * (m)))
+
+// ROWS0 to ROWS15, kept through a warm reset
+#define MB_REP_ROWS_OFFSET(m)           (0x100u + 8u * (m))
+#define MB_REP_ROWS_ROW0_SHIFT          0u
+#define MB_REP_ROWS_ROW0_MASK           0x00000FFFu
+#define MB_REP_ROWS_ROW0_EN_SHIFT       12u
+#define MB_REP_ROWS_ROW0_EN_MASK        0x00001000u
+#define MB_REP_ROWS_ROW1_SHIFT          16u
+#define MB_REP_ROWS_ROW1_MASK           0x0FFF0000u
+#define MB_REP_ROWS_ROW1_EN_SHIFT       28u
+#define MB_REP_ROWS_ROW1_EN_MASK        0x10000000u
+
+// COLS0 to COLS15, kept through a warm reset
+#define MB_REP_COLS_OFFSET(m)           (0x104u + 8u * (m))
+#define MB_REP_COLS_BIT0_SHIFT          0u
+#define MB_REP_COLS_BIT0_MASK           0x0000007Fu
+#define MB_REP_COLS_COL0_EN_SHIFT       7u
+#define MB_REP_COLS_COL0_EN_MASK        0x00000080u
+#define MB_REP_COLS_BIT1_SHIFT          8u
+#define MB_REP_COLS_BIT1_MASK           0x00007F00u
+#define MB_REP_COLS_COL1_EN_SHIFT       15u
+#define MB_REP_COLS_COL1_EN_MASK        0x00008000u
 
 #endif
