@@ -47,7 +47,9 @@ it.
      - no
 
 Memories are 4,096 words of 64 bits (``MEM_AW=12``, ``MEM_DW=64``) with
-three column address bits. The collar accepts up to 72 bits.
+three column address bits. The collar accepts up to 72 bits. Every macro
+has two spare rows and two spare columns, which are set through one
+serial repair chain through all macros.
 
 Clocks and resets
 -----------------
@@ -124,6 +126,10 @@ What a warm reset keeps and what it clears is given unit by unit:
    * - mb_col
      - The transparent-restore record (dirty flag, word, address); after
        the reset the word is written back before functional ready rises
+   * - mb_mbist
+     - The repair solution file (``STATE``, ``ROWS0`` to ``ROWS15`` and
+       ``COLS0`` to ``COLS15`` of window 10). A load cut by the reset
+       never updates the macros, so they keep their last complete repair
 
 Everything else returns to its reset value, including every register
 that software writes.
@@ -333,6 +339,24 @@ lost. ``N = NDOM * NCHAIN``.
      - in
      - NMEM*64
      - Macro read data, valid the cycle after a read is presented
+   * - ``rep_shift_o``
+     - out
+     - 1
+     - Repair chain shift, one chain bit per ``clk`` cycle
+   * - ``rep_sdo_o``
+     - out
+     - 1
+     - Repair chain data into the first chain bit, valid with
+       ``rep_shift_o``
+   * - ``rep_sdi_i``
+     - in
+     - 1
+     - Repair chain data from the last chain bit, sampled at each shift
+   * - ``rep_upd_o``
+     - out
+     - 1
+     - Repair update: every macro copies its chain word into the repair
+       latches that its array uses
    * - ``rts_win_i``
      - in
      - 1
@@ -412,7 +436,8 @@ so software cannot make a fatal fault non-fatal.
    * - 8
      - ``MB_SRC_MEM``
      - yes
-     - A March miscompare
+     - A March miscompare, or in a repair flow a memory left unrepairable,
+       a defective spare or a repair-chain fault
    * - 9
      - ``MB_SRC_MEM_CFG``
      - no
@@ -464,6 +489,9 @@ fixed as follows. Each unit section gives the details.
   so a rail evaluated after it uses the new value.
 * A stop key and the last record of a POST in the same cycle: the POST
   completes and the stop has no effect on it.
+* A software write to the repair solution file (``STATE``, ``ROWS*``,
+  ``COLS*`` of window 10) while a repair flow or a chain load runs. The
+  write is ignored and sets ``STATUS.WR_REFUSED`` of window 10.
 
 .. include:: regs_reg.rst
 

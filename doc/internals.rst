@@ -25,7 +25,7 @@ registered bus to every unit. The bus is valid in the APB access phase
      - Width
      - Meaning
    * - ``rb_sel``
-     - 10
+     - 11
      - One-hot window select, bit ``MB_WIN_*``
    * - ``rb_addr``
      - 12
@@ -98,7 +98,7 @@ Mode word bits [1:0] give the owner (``MB_OWN_POST``, ``MB_OWN_SW``,
      - [3:2] run mode (0 restart, 1 continue, 2 preload from segment),
        [4] diagnostic, [5] fault insertion, [6] compare self-check
    * - mb_mbist
-     - [2] transparent
+     - [2] transparent, [3] repair load (ignored for a slice)
    * - others
      - zero
 
@@ -149,3 +149,101 @@ and clears only when mb_flt forwards a write-one-to-clear of the CLK source
 (``flt_clk_clr``, a one-cycle ``clk`` pulse that mb_clk carries across by
 toggle) while no clock failure is present. ``mb_top`` drives
 ``err_n_o = flt_err_n & ~clk_fatal_ref``.
+
+Repair
+------
+
+The repair flow of mb_mbist (mb_mbist_flow) drives one redundancy
+analyzer per March lane and the loader of the solution file. Both run on
+``clk`` with the internal warm reset, and the solution file itself is on
+the power-on reset.
+
+Each lane's analyzer (mb_mbist_bira) takes the lane's registered group
+fail event and is ended by the lane's memory release, which comes nine
+cycles after the last group event of that memory.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``clr_i``
+     - 1
+     - One cycle, empties the analyzer. Pulsed with every lane start
+   * - ``en_i``
+     - 1
+     - Analysis on, high through the analysis passes
+   * - ``avail_i``
+     - 4
+     - Spare slots ``{col1, col0, row1, row0}`` available for the lane's
+       current memory, all ones but in the retry
+   * - ``evt_valid_i``, ``evt_addr_i``, ``evt_bits_i``
+     - 1, 12, 64
+     - The lane's fail event, at most one per cycle, with no stall
+   * - ``end_i``
+     - 1
+     - One cycle, the memory has ended and its last fail has arrived.
+       Also empties the analyzer
+   * - ``res_valid_o``
+     - 1
+     - One cycle, a fixed latency of at most three cycles after ``end_i``
+   * - ``res_state_o``, ``res_word_o``, ``res_count_o``
+     - 2, 42, 3
+     - ``MB_REP_NONE``, ``MB_REP_REPAIRED`` or ``MB_REP_UNREP``, the
+       repair word and the number of spares it uses, valid with
+       ``res_valid_o``
+
+The solution file, the loader and window 10 sit in mb_mbist_rep, which
+mb_mbist instantiates. Its register bus is that of window 10.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``en_o``
+     - 1
+     - ``CTRL.EN``, sampled at the start of a run
+   * - ``flow_busy_i``
+     - 1
+     - Level, a repair flow or a repair load is running
+   * - ``flow_repaired_i``
+     - 1
+     - One cycle at the end of a flow that repaired at least one memory.
+       Sets ``STATUS.REPAIRED``
+   * - ``sol_wr_i``, ``sol_mem_i``, ``sol_state_i``, ``sol_word_i``
+     - 1, 4, 2, 42
+     - Writes one entry of the file, at most one per cycle
+   * - ``sol_state_o``, ``sol_word_o``
+     - 2*NMEM, 42*NMEM
+     - The whole file
+   * - ``load_i``
+     - 1
+     - One cycle, starts a load. Only while no load runs, and the file is
+       not written until the load ends
+   * - ``load_abort_i``
+     - 1
+     - Level, stops a running load with no update
+   * - ``load_busy_o``
+     - 1
+     - High from the cycle after ``load_i`` up to and including the
+       ``load_done_o`` cycle
+   * - ``load_done_o``
+     - 1
+     - One cycle, the end of every load, including a stopped one
+   * - ``load_ok_o``, ``load_fault_o``, ``load_mem_o``
+     - 1, 1, 4
+     - Valid with ``load_done_o``: the macros were updated, or the echo
+       mismatched at the bit of memory ``load_mem_o``
+   * - ``irq_o``
+     - 1
+     - ``STATUS.REPAIRED`` and ``CTRL.IRQ_EN``. mb_top ORs it into the
+       register interrupt that mb_flt registers into ``irq_o``
+
+The flow raises the hold input of every collar from the cycle before
+``load_i`` until ``load_busy_o`` falls, so functional ready is low from
+the ``load_i`` cycle to the cycle after the load ends.

@@ -17,8 +17,9 @@ request instead. Miscompares go to a
 16-entry failure log (mb_col_log) that software reads through window 5.
 
 We start the engine only through the run arbiter (engine handshake of
-*Internal interfaces*). Mode bit [2] selects the transparent element. The
-result unit is always ``MB_UNIT_MBIST``.
+*Internal interfaces*). Mode bit [2] selects the transparent element, and
+mode bit [3] a repair load (*Memory repair and window 10*). The result
+unit is always ``MB_UNIT_MBIST``.
 
 Run and result
 ~~~~~~~~~~~~~~
@@ -27,6 +28,13 @@ A destructive run (mode bit [2] low) applies the selected microcode to
 every memory whose ``MEM_EN`` bit is set. A memory takes about 10N + 20
 cycles with March C-, so four memories per lane take about 164 K cycles.
 A disabled memory is not touched and is not reported.
+
+With ``CTRL.EN`` of window 10 set, which is its reset value, a
+destructive run is a repair flow. The flow runs up to four such Marches,
+each on a subset of the enabled memories, with the same budget and group
+order, and loads the repair chain between them. Its steps and its result
+are given in the repair section, whose result table then replaces the one
+below.
 
 The result at ``done`` is the first row that applies:
 
@@ -70,6 +78,11 @@ and the lane goes on with its next memory. The results of the other
 memories are still reported, so a run with both a miscompare and an
 overweight memory returns ``MB_CODE_MEM_FAIL``. ``FAIL_MAP`` shows both.
 
+A repair load (mode bit [3]) loads the solution file into the macros and
+touches no memory. It is never a configuration error, whatever the
+microcode, and its result is given in the repair section. Mode bit [3]
+of a slice is ignored.
+
 Fault events
 ~~~~~~~~~~~~
 
@@ -86,7 +99,15 @@ mb_mbist drives two fault sources:
      - ``MB_CODE_MEM_FAIL``
      - One event for every miscompare that enters the log, in log
        order, item the memory. Miscompares counted as overflow raise no
-       event.
+       event, and neither do those logged during a repair flow.
+   * - ``MB_SRC_MEM`` (fatal)
+     - ``MB_CODE_MEM_UNREP``, ``MB_CODE_MEM_SPARE``
+     - In a repair flow, one event for each memory whose entry becomes
+       ``MB_REP_UNREP`` or ``MB_REP_SPARE``, item the memory
+   * - ``MB_SRC_MEM`` (fatal)
+     - ``MB_CODE_MEM_CHAIN``
+     - One event for a repair-chain fault, item the memory of the first
+       mismatching bit
    * - ``MB_SRC_MEM_CFG``
      - ``MB_CODE_MEM_BUDGET``
      - One event for each memory skipped for its weight, item the memory
@@ -97,7 +118,9 @@ mb_mbist drives two fault sources:
 
 The cause of each source is high in its event cycles only. Events are
 sent at most one per cycle per source, so a burst of miscompares reaches
-mb_flt over several cycles. The event of a log entry follows it by at
+mb_flt over several cycles. A repair event waits for a cycle without a
+log event, and a chain fault goes before the memory events, which go in
+memory order. The event of a log entry follows it by at
 most four cycles plus one cycle for every earlier entry still waiting.
 A log clear drops the events of entries that have not been sent yet.
 
@@ -142,8 +165,10 @@ it started with. No register returns a read error.
      - ``FAIL_MAP``
      - RO
      - 0
-     - [15:0] memories with a miscompare in the latest run. [31:16]
-       memories skipped for their weight in the latest run
+     - [15:0] memories with a miscompare in the latest run, or after a
+       repair flow the memories left in ``MB_REP_UNREP`` or
+       ``MB_REP_SPARE``. [31:16] memories skipped for their weight in
+       the latest run. Zero after a repair load
    * - 0x010
      - ``MEM_EN``
      - RW
@@ -375,7 +400,10 @@ is low in these cases:
 * during the internal warm reset and while the freeze is high;
 * while a lane holds the memory, and for two cycles after the release;
 * while a transparent word is dirty, and in the cycle after the macro
-  has taken its restore write.
+  has taken its restore write;
+* while the repair chain is loaded, from the cycle in which the load
+  starts to the cycle after its end, so a request accepted just before
+  reaches the macro ahead of the first shift.
 
 ``fn_ready_o`` is the AND of a flop and the freeze, which is itself a
 flop of the reset controller. It falls in the first freeze cycle, so

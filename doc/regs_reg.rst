@@ -40,7 +40,7 @@ effect on any register:
    * - ``pstrb_i`` not ``4'b1111``
      - write
      - none
-   * - Window 10 to 15, or window 9 in a build without the scheduler
+   * - Window 11 to 15, or window 9 in a build without the scheduler
      - read or write
      - none
    * - The addressed unit returns a read error (``<unit>_rb_err``)
@@ -101,8 +101,11 @@ Window map
    * - 9
      - ``0x9000``
      - mb_rts (large build only)
-   * - 10 to 15
-     - ``0xA000`` and up
+   * - 10
+     - ``0xA000``
+     - Memory repair, mb_mbist_rep inside mb_mbist (both builds)
+   * - 11 to 15
+     - ``0xB000`` and up
      - unmapped
 
 Window 0 registers
@@ -265,6 +268,37 @@ and ``MODE``, then acts on ``KEY``:
   interfaces*, Engine handshake).
 * Any other ``KEY`` sends a stop, which stops whatever run or scheduler
   is active. A stop with nothing active does nothing.
+
+The targets are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 24 64
+
+   * - ``TARGET``
+     - Name
+     - Run
+   * - 0
+     - ``MB_TGT_POST``
+     - Power-on test
+   * - 1
+     - ``MB_TGT_LBIST``
+     - Software logic test
+   * - 2
+     - ``MB_TGT_MBIST``
+     - Software memory test
+   * - 3
+     - ``MB_TGT_IMG``
+     - Software image check
+   * - 4
+     - ``MB_TGT_SCHED``
+     - Scheduler enable (large build only)
+   * - 5
+     - ``MB_TGT_REPLOAD``
+     - Repair load: the solution file of window 10 is loaded into the
+       macros, with no test
+
+A request with any other target is ignored by the run arbiter.
 
 ``SELFCHK`` works the same way. ``KEY`` equal to ``0xA`` requests the
 compare self-check with fault insertion set to the written ``FAULT_INS``,

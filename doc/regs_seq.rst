@@ -85,7 +85,7 @@ return PSLVERR. Every register returns to its reset value on a warm reset.
      - ``LIMIT``
      - [23:0]
      - RW
-     - 262,144
+     - 786,432
      - MEM stage watchdog, ``clk`` cycles
    * - 0x01C
      - ``WDOG3``
@@ -393,7 +393,8 @@ in the cycle after the request. Requests are served in this priority:
 1. POST, which owns every engine it starts. While a POST is active, every
    engine counts as reserved for it.
 2. Software: a keyed run request with target ``MB_TGT_LBIST``,
-   ``MB_TGT_MBIST`` or ``MB_TGT_IMG``, or a self-check request.
+   ``MB_TGT_MBIST``, ``MB_TGT_IMG`` or ``MB_TGT_REPLOAD``, or a self-check
+   request.
 3. Slices of the scheduler.
 
 .. list-table::
@@ -406,7 +407,7 @@ in the cycle after the request. Requests are served in this priority:
    * - Keyed POST
      - No POST active, every engine free or hung, scheduler disabled
      - Refused
-   * - Software LBIST or MBIST
+   * - Software LBIST, MBIST or repair load
      - No POST active, engine free, scheduler disabled
      - Refused
    * - Software IMG
@@ -425,9 +426,10 @@ in the cycle after the request. Requests are served in this priority:
 Every software request, and every keyed POST, is also refused until the
 strap has been sampled after a reset, and no slice is granted before
 then. A request that arrives while the freeze is high is dropped without
-a response. A run request with a target above ``MB_TGT_SCHED`` is
+a response. A run request with a target above ``MB_TGT_REPLOAD`` is
 ignored, and so is ``MB_TGT_SCHED`` in the small build, which has no
-scheduler.
+scheduler. A repair load (``MB_TGT_REPLOAD``) is a software run of
+mb_mbist and is granted and refused exactly like a software MBIST run.
 
 A keyed POST does not wait for a hung engine. The stage of the hung
 engine records the hang without starting it, and that record also goes
@@ -454,7 +456,9 @@ The engine mode words are:
    * - POST
      - ``{6'b0, MB_OWN_POST}``
    * - Software
-     - ``{RUN_CTRL.MODE, MB_OWN_SW}``
+     - ``{RUN_CTRL.MODE, MB_OWN_SW}``, except for mb_mbist, whose mode
+       bit [3] is set for ``MB_TGT_REPLOAD`` and cleared for
+       ``MB_TGT_MBIST``
    * - Self-check (mb_lbist)
      - ``{1'b0, 1'b1, fault_insertion, 3'b000, MB_OWN_SW}``
    * - Slice
