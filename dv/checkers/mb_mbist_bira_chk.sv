@@ -38,29 +38,42 @@ module mb_mbist_bira_chk #(
   // The sub-analyzer registers hold an event from the second cycle after it is
   // presented, and are emptied two cycles after a clear or three after an end.
   logic [      1:0] ev_valid_q;
-  logic [ROW_W-1:0] ev_row_q                                                           [2];
-  logic [   DW-1:0] ev_bits_q                                                          [2];
+  logic [ROW_W-1:0] ev_row_q;
+  logic [ROW_W-1:0] ev_row_qq;
+  logic [   DW-1:0] ev_bits_q;
+  logic [   DW-1:0] ev_bits_qq;
   logic [      2:0] end_q;
   logic [      2:0] end_fail_q;
+  logic [     11:0] end_slots_q;  // slots of each ended memory, three ends deep
   logic [      1:0] clr_q;
   logic             active_q;  // an accepted fail of the running memory
+  logic [      3:0] mem_slots_q;  // slots at its first accepted fail
+  wire  [      3:0] slots = active_q ? mem_slots_q : avail;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ev_valid_q <= '0;
-      ev_row_q   <= '{default: '0};
-      ev_bits_q  <= '{default: '0};
-      end_q      <= '0;
-      end_fail_q <= '0;
-      clr_q      <= '0;
-      active_q   <= 1'b0;
+      ev_valid_q  <= '0;
+      ev_row_q    <= '0;
+      ev_row_qq   <= '0;
+      ev_bits_q   <= '0;
+      ev_bits_qq  <= '0;
+      end_q       <= '0;
+      end_fail_q  <= '0;
+      end_slots_q <= '0;
+      clr_q       <= '0;
+      active_q    <= 1'b0;
+      mem_slots_q <= '0;
     end else begin
-      ev_valid_q <= {ev_valid_q[0], accepted};
-      ev_row_q   <= '{evt_addr[AW-1:CW], ev_row_q[0]};
-      ev_bits_q  <= '{evt_bits, ev_bits_q[0]};
-      end_q      <= {end_q[1:0], ended};
-      end_fail_q <= {end_fail_q[1:0], active_q || accepted};
-      clr_q      <= {clr_q[0], clr};
+      ev_valid_q  <= {ev_valid_q[0], accepted};
+      ev_row_q    <= evt_addr[AW-1:CW];
+      ev_row_qq   <= ev_row_q;
+      ev_bits_q   <= evt_bits;
+      ev_bits_qq  <= ev_bits_q;
+      end_q       <= {end_q[1:0], ended};
+      end_fail_q  <= {end_fail_q[1:0], active_q || accepted};
+      end_slots_q <= {end_slots_q[7:0], slots};
+      clr_q       <= {clr_q[0], clr};
+      mem_slots_q <= slots;
       if (clr || end_mem) active_q <= 1'b0;
       else if (accepted) active_q <= 1'b1;
     end
@@ -74,9 +87,9 @@ module mb_mbist_bira_chk #(
       for (int s = 0; s < 2; s++) begin
         if (sa_col_en[2*k+s]) col_mask = col_mask | (DW'(1) << sa_col[(2*k+s)*7+:7]);
       end
-      covers[k] = sa_dead[k] || (sa_row_en[2*k] && sa_row[(2*k)*ROW_W+:ROW_W] == ev_row_q[1]) ||
-          (sa_row_en[2*k+1] && sa_row[(2*k+1)*ROW_W+:ROW_W] == ev_row_q[1]) ||
-          ((ev_bits_q[1] & ~col_mask) == '0);
+      covers[k] = sa_dead[k] || (sa_row_en[2*k] && sa_row[(2*k)*ROW_W+:ROW_W] == ev_row_qq) ||
+          (sa_row_en[2*k+1] && sa_row[(2*k+1)*ROW_W+:ROW_W] == ev_row_qq) ||
+          ((ev_bits_qq & ~col_mask) == '0);
     end
   end
 
@@ -84,11 +97,8 @@ module mb_mbist_bira_chk #(
   a_fail_has_bits :
   assert property (@(posedge clk) disable iff (!rst_n) evt_valid |-> evt_bits != '0);
 
-  a_avail_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ((active_q || accepted) && !end_mem && !clr) |=> $stable(
-      avail
-  ));
+  a_slots_held :
+  assert property (@(posedge clk) disable iff (!rst_n) (accepted && active_q) |-> avail == mem_slots_q);
 
   // RESULT TIMING
   a_result_after_end :
@@ -113,18 +123,12 @@ module mb_mbist_bira_chk #(
 
   a_slots_available :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (res_valid && res_state == REP_REPAIRED) |-> (word_en & ~$past(
-      avail, 3
-  )) == '0);
+    (res_valid && res_state == REP_REPAIRED) |-> (word_en & ~end_slots_q[11:8]) == '0);
 
   a_slot_order :
   assert property (@(posedge clk) disable iff (!rst_n)
     (res_valid && res_state == REP_REPAIRED) |->
-      (!word_en[1] || word_en[0] || !$past(
-      avail[0], 3
-  )) && (!word_en[3] || word_en[2] || !$past(
-      avail[2], 3
-  )));
+      (!word_en[1] || word_en[0] || !end_slots_q[8]) && (!word_en[3] || word_en[2] || !end_slots_q[10]));
 
   a_unrep_all_dead :
   assert property (@(posedge clk) disable iff (!rst_n)
