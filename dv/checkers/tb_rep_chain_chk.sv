@@ -80,7 +80,6 @@ module tb_rep_chain_chk #(
 
 endmodule
 
-`ifdef MB_TB_REP_PORTS
 bind mb_top tb_rep_chain_chk #(
     .NMEM((BUILD == 1) ? 4 : 16)
 ) u_tb_rep_chain_chk (
@@ -91,4 +90,3 @@ bind mb_top tb_rep_chain_chk #(
     .rep_sdo  (rep_sdo_o),
     .rep_sdi  (rep_sdi_i)
 );
-`endif

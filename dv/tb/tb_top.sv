@@ -287,12 +287,6 @@ module tb_top;
   int unsigned           rep_updates;  // rep_upd_o pulses since rep_count_clear
   int unsigned           rep_shifts;
 
-`ifndef MB_TB_REP_PORTS
-  assign rep_shift = 1'b0;
-  assign rep_upd   = 1'b0;
-  assign rep_sdo   = 1'b0;
-`endif
-
   assign rep_link[0] = (rep_stuck_link == 0) ? rep_stuck_value : rep_sdo;
   for (genvar m = 0; m < MB_NMEM; m++) begin : g_rep_link
     assign rep_link[m+1] = (rep_stuck_link == m + 1) ? rep_stuck_value : rep_out[m];
@@ -417,12 +411,10 @@ module tb_top;
       .ram_wdata_o   (ram_wdata),
       .ram_wmask_o   (ram_wmask),
       .ram_rdata_i   (ram_rdata),
-`ifdef MB_TB_REP_PORTS
       .rep_shift_o   (rep_shift),
       .rep_upd_o     (rep_upd),
       .rep_sdo_o     (rep_sdo),
       .rep_sdi_i     (rep_sdi),
-`endif
       .rts_win_i     (rts_win),
       .rts_busy_o    (rts_busy),
       .post_done_o   (post_done),
