@@ -124,9 +124,11 @@ function automatic int rep_uncovered(input rep_region_t region, input logic [41:
 endfunction
 
 // FUNCTIONAL CHECK OF A REPAIRED MEMORY
-// Every faulty address reads zero, the background that March C- leaves,
-// and then takes random data and gives it back.
-task automatic rep_functional_check(input int m, input string what);
+// Every faulty address first reads the background that March C- leaves
+// (unless the memory was left alone since the last check), and then takes
+// random data and gives it back.
+task automatic rep_functional_check(input int m, input string what, input int bg = 0,
+                                    input bit fresh = 1'b1);
   int addrs[$];
   mem_sb_forget(m);
   foreach (rep_regions[i]) begin
@@ -141,9 +143,11 @@ task automatic rep_functional_check(input int m, input string what);
       for (int w = 0; w < 8; w++) addrs.push_back(rep_regions[i].addr | w);
     end
   end
-  foreach (addrs[i]) begin
-    mem_sb_set(m, addrs[i], '0);
-    mem_fn_push(m, 1'b0, addrs[i]);
+  if (fresh) begin
+    foreach (addrs[i]) begin
+      mem_sb_set(m, addrs[i], mb_tlm_pkg::mem_background(bg, addrs[i]));
+      mem_fn_push(m, 1'b0, addrs[i]);
+    end
   end
   foreach (addrs[i]) begin
     mem_fn_push(m, 1'b1, addrs[i], {$urandom, $urandom}, '1, $urandom_range(2));
@@ -154,30 +158,22 @@ task automatic rep_functional_check(input int m, input string what);
   mem_fn_drain(20 * addrs.size() + 200, what);
 endtask
 
-// ONE CASE FILE
-task automatic rep_random_case(input string path);
-  logic [31:0] data;
-  logic [31:0] rows;
-  logic [31:0] cols;
-  logic [41:0] words[MB_NMEM];
-  longint unsigned from;
+// SET-UP AND FLOW
+logic [41:0] rep_file_words [MB_NMEM];  // solution file after the latest flow
+logic [ 1:0] rep_file_states[MB_NMEM];
+bit          rep_irq_en;
+
+task automatic rep_case_begin(input string path);
   int repaired;
   int unrepairable;
-  int faulty;
-  int checked;
-  int unsigned checker_updates;
-  bit irq_en;
-  string what;
-
   mem_begin();
   rep_read_case(path);
   repaired = 0;
   unrepairable = 0;
-  for (int m = 0; m < MB_NMEM; m++) begin
+  foreach (rep_verdicts[m]) begin
     if (rep_verdicts[m].state == MB_REP_REPAIRED) repaired++;
     if (rep_verdicts[m].state == MB_REP_UNREP) unrepairable++;
   end
-
   foreach (rep_regions[i]) begin
     sram_stuck_region(rep_regions[i].mem, rep_regions[i].addr, rep_regions[i].mask,
                       rep_regions[i].bits, rep_regions[i].value);
@@ -186,64 +182,126 @@ task automatic rep_random_case(input string path);
                  rep_regions.size(), repaired, unrepairable));
 
   // interrupt on a repair in every other run
-  irq_en = seed[0];
-  if (irq_en) wr(W10_CTRL, 32'h3);
-  rd_check(W10_CTRL, irq_en ? 32'h3 : 32'h1, '1, "window 10 CTRL");
+  rep_irq_en = 1'($urandom_range(1));
+  if (rep_irq_en) wr(W10_CTRL, 32'h3);
+  rd_check(W10_CTRL, rep_irq_en ? 32'h3 : 32'h1, '1, "window 10 CTRL");
+endtask
 
-  // software MBIST with repair on
+// rep_flow(what, mem_en, tested, ctrl): a software MBIST with repair on,
+// checked against the verdicts of the tested memories. Untested memories
+// must keep their file entries and their macros' repair.
+task automatic rep_flow(input string what, input logic [15:0] mem_en,
+                        input logic [31:0] ctrl = 32'h50);
+  logic [31:0] data;
+  logic [31:0] rows;
+  logic [31:0] cols;
+  logic [41:0] kept_words[MB_NMEM];
+  logic [ 1:0] kept_states[MB_NMEM];
+  logic [ 2:0] status;
+  logic [ 7:0] code;
+  logic [ 7:0] item;
+  longint unsigned from;
+  int unsigned checker_updates;
+  int repaired;
+  int unrepairable;
+  int checked;
+  int bg;
+
+  kept_words = rep_file_words;
+  kept_states = rep_file_states;
+  bg = int'(ctrl[3:2]);
+  wr(MBI_CTRL, ctrl);
+  wr(MBI_MEM_EN, {16'd0, mem_en});
+
+  // expected result, from the result table
+  repaired = 0;
+  unrepairable = 0;
+  status = MB_ST_PASS;
+  code = MB_CODE_NONE;
+  item = 8'd0;
+  for (int m = MB_NMEM - 1; m >= 0; m--) begin
+    if (!mem_en[m]) continue;
+    if (rep_verdicts[m].state == MB_REP_REPAIRED) repaired++;
+    if (rep_verdicts[m].state == MB_REP_UNREP) begin
+      unrepairable++;
+      item = 8'(m);
+    end
+  end
+  if (unrepairable != 0) begin
+    status = MB_ST_FAIL;
+    code = MB_CODE_MEM_UNREP;
+  end else if (repaired != 0) begin
+    code = MB_CODE_MEM_REPAIRED;
+    item = 8'(repaired);
+  end
+  if (mem_en == 16'((1 << MB_NMEM) - 1)) begin
+    check_eq({what, ": result of the case file"}, {rep_result_status, rep_result_code,
+                                                    rep_result_item}, {status, code, item});
+  end
+
+  // run
   rep_count_clear();
   checker_updates = 0;
-`ifdef MB_TB_REP_PORTS
 `ifndef MB_TB_GATE
   checker_updates = dut.u_tb_rep_chain_chk.updates;
 `endif
-`endif
   err_falls = 0;
   wr(REG_STATUS, 32'h0000_00FF);
+  wr(FLT_STATUS, 32'h0000_FFFF);
+  wr(FLT_CTRL, 32'h1);
+  wr(FLT_FIRST, 32'h8000_0000);
   run_key(MB_TGT_MBIST);
   from = cycle;
   do begin
     clocks(MEM_POLL_CYCLES);
     rd(REG_STATUS, data);
   end while (data[ST_SW_DONE] !== 1'b1 && cycle - from < REP_RANDOM_LIMIT);
-  check(data[ST_SW_DONE] === 1'b1, $sformatf("the repair flow did not end within %0d cycles",
-                                             REP_RANDOM_LIMIT));
-  figure("rep_flow_cycles", cycle - from);
-  figure("rep_updates", rep_updates);
-  figure("rep_shifts", rep_shifts);
+  check(data[ST_SW_DONE] === 1'b1, $sformatf("%s: the repair flow did not end within %0d cycles",
+                                             what, REP_RANDOM_LIMIT));
+  figure({what, "_flow_cycles"}, cycle - from);
+  figure({what, "_updates"}, rep_updates);
   clocks(8);
 
   // result
-  check_eq("SW_FAIL", data[ST_SW_FAIL], rep_result_status != MB_ST_PASS);
-  rd_check(MBI_RESULT, {9'd0, rep_result_status, MB_UNIT_MBIST, rep_result_code, rep_result_item},
-           '1, "RESULT");
+  check_eq({what, ": SW_FAIL"}, data[ST_SW_FAIL], status != MB_ST_PASS);
+  rd_check(MBI_RESULT, {9'd0, status, MB_UNIT_MBIST, code, item}, '1, {what, ": RESULT"});
   rd(W10_STATUS, data);
-  check_eq("window 10 STATUS.REPAIRED", data[W10_ST_REPAIRED], repaired != 0);
-  check_eq("window 10 STATUS.CHAIN_FAULT", data[W10_ST_CHAIN_FAULT], 1'b0);
-  check_eq("window 10 STATUS.BUSY", data[W10_ST_BUSY], 1'b0);
+  check_eq({what, ": window 10 STATUS.REPAIRED"}, data[W10_ST_REPAIRED], repaired != 0);
+  check_eq({what, ": window 10 STATUS.CHAIN_FAULT"}, data[W10_ST_CHAIN_FAULT], 1'b0);
+  check_eq({what, ": window 10 STATUS.BUSY"}, data[W10_ST_BUSY], 1'b0);
 
   // one load before the March, one more when a memory took spares
-  check_eq("repair updates", rep_updates, repaired != 0 ? 2 : 1);
-  check_eq("repair shifts", rep_shifts, (repaired != 0 ? 4 : 2) * 42 * MB_NMEM);
+  check_eq({what, ": repair updates"}, rep_updates, repaired != 0 ? 2 : 1);
+  check_eq({what, ": repair shifts"}, rep_shifts, (repaired != 0 ? 4 : 2) * 42 * MB_NMEM);
 
   // solution file against the brute-force verdicts
   rd(W10_STATE, data);
   for (int m = 0; m < MB_NMEM; m++) begin
-    what = $sformatf("memory %0d", m);
-    check_eq({what, ": STATE"}, data[2*m+:2], rep_verdicts[m].state);
+    string name;
+    name = $sformatf("%s: memory %0d", what, m);
+    rep_file_states[m] = data[2*m+:2];
     rd(W10_ROWS0 + 16'(8 * m), rows);
     rd(W10_ROWS0 + 16'(8 * m + 4), cols);
-    words[m] = rep_word_of(rows, cols);
-    check_eq({what, ": ROWS reserved bits"}, rows & ~32'h1FFF_1FFF, 0);
-    check_eq({what, ": COLS reserved bits"}, cols & ~32'h0000_FFFF, 0);
-    if (rep_verdicts[m].state == MB_REP_REPAIRED) begin
-      check_eq({what, ": spares used"}, rep_spares_of(words[m]), rep_verdicts[m].spares);
+    rep_file_words[m] = rep_word_of(rows, cols);
+    check_eq({name, ": ROWS reserved bits"}, rows & ~32'h1FFF_1FFF, 0);
+    check_eq({name, ": COLS reserved bits"}, cols & ~32'h0000_FFFF, 0);
+    if (!mem_en[m]) begin
+      check_eq({name, ": STATE of an untested memory"}, rep_file_states[m], kept_states[m]);
+      check(rep_file_words[m] === kept_words[m], $sformatf(
+            "%s: untested memory's word %h, was %h", name, rep_file_words[m], kept_words[m]));
     end else begin
-      check_eq({what, ": ROWS of an entry without repair"}, rows, 0);
-      check_eq({what, ": COLS of an entry without repair"}, cols, 0);
+      check_eq({name, ": STATE"}, rep_file_states[m], rep_verdicts[m].state);
+      if (rep_verdicts[m].state == MB_REP_REPAIRED) begin
+        check_eq({name, ": spares used"}, rep_spares_of(rep_file_words[m]),
+                 rep_verdicts[m].spares);
+      end else begin
+        check_eq({name, ": ROWS of an entry without repair"}, rows, 0);
+        check_eq({name, ": COLS of an entry without repair"}, cols, 0);
+      end
     end
-    check(sram_rep_word(m) === words[m], $sformatf(
-          "%s: macro repair word %h, solution file %h", what, sram_rep_word(m), words[m]));
+    check(sram_rep_word(m) === rep_file_words[m], $sformatf(
+          "%s: macro repair word %h, solution file %h", name, sram_rep_word(m),
+          rep_file_words[m]));
   end
 
   // every injected cell of a repaired memory is replaced
@@ -252,62 +310,92 @@ task automatic rep_random_case(input string path);
     int m;
     int left;
     m = rep_regions[i].mem;
-    if (rep_verdicts[m].state != MB_REP_REPAIRED) continue;
-    left = rep_uncovered(rep_regions[i], words[m]);
+    if (rep_file_states[m] != MB_REP_REPAIRED) continue;
+    left = rep_uncovered(rep_regions[i], rep_file_words[m]);
     checked++;
-    check(left == 0, $sformatf("memory %0d: %0d cells of %s %03h/%03h bits %h left by %h", m, left,
-                               rep_regions[i].kind, rep_regions[i].addr, rep_regions[i].mask,
-                               rep_regions[i].bits, words[m]));
+    check(left == 0, $sformatf("%s: memory %0d: %0d cells of %s %03h/%03h bits %h left by %h",
+                               what, m, left, rep_regions[i].kind, rep_regions[i].addr,
+                               rep_regions[i].mask, rep_regions[i].bits, rep_file_words[m]));
   end
-  figure("rep_regions_covered", checked);
+  figure({what, "_regions_covered"}, checked);
 
   // error output, fault collector and interrupt
   rd(FLT_STATUS, data);
   if (unrepairable == 0) begin
-    check(err_n === 1'b1 && err_falls == 0, "err_n_o fell in a run that repaired every memory");
-    check_eq("flt STATUS", data & 32'hFFFF, 0);
-    check_eq("irq_o", irq, irq_en && repaired != 0);
-    if (irq_en && repaired != 0) begin
+    check(err_falls == 0, {what, ": err_n_o fell in a run that repaired every memory"});
+    check_eq({what, ": flt STATUS"}, data & 32'hFFFF, 0);
+    check_eq({what, ": irq_o"}, irq, rep_irq_en && repaired != 0);
+    if (rep_irq_en && repaired != 0) begin
       wr(W10_STATUS, 32'h1 << W10_ST_REPAIRED);
       clocks(3);
-      check_eq("irq_o after STATUS.REPAIRED is cleared", irq, 1'b0);
+      check_eq({what, ": irq_o after STATUS.REPAIRED is cleared"}, irq, 1'b0);
     end
   end else begin
     logic [31:0] first;
-    check(err_n === 1'b0, "err_n_o high after a run with an unrepairable memory");
-    check_eq("flt STATUS.MEM", data[MB_SRC_MEM], 1'b1);
+    check(err_n === 1'b0, {what, ": err_n_o high after a run with an unrepairable memory"});
+    check_eq({what, ": flt STATUS.MEM"}, data[MB_SRC_MEM], 1'b1);
     rd(FLT_COUNT0 + 16'(4 * (MB_SRC_MEM / 4)), data);
-    check_eq("MEM events", data[8*(MB_SRC_MEM%4)+:8], unrepairable);
+    check_eq({what, ": MEM events"}, data[8*(MB_SRC_MEM%4)+:8], unrepairable);
     rd(FLT_FIRST, first);
     check(first[31] && first[3:0] == 4'(MB_SRC_MEM) && first[15:8] == MB_CODE_MEM_UNREP &&
-          rep_verdicts[first[23:16]].state == MB_REP_UNREP, $sformatf(
-          "flt FIRST %h is not an unrepairable memory's event", first));
+          rep_verdicts[first[23:16]].state == MB_REP_UNREP && mem_en[first[23:16]], $sformatf(
+          "%s: flt FIRST %h is not the event of an unrepairable memory", what, first));
   end
 
   // functional traffic through the repairs
-  faulty = 0;
+  checked = 0;
   for (int m = 0; m < MB_NMEM; m++) begin
-    if (rep_verdicts[m].state != MB_REP_REPAIRED) continue;
-    rep_functional_check(m, $sformatf("memory %0d through its repair", m));
-    faulty++;
+    if (rep_file_states[m] != MB_REP_REPAIRED) continue;
+    rep_functional_check(m, $sformatf("%s: memory %0d through its repair", what, m), bg,
+                         mem_en[m]);
+    checked++;
   end
-  figure("rep_memories_read_back", faulty);
+  figure({what, "_memories_read_back"}, checked);
 
-`ifdef MB_TB_REP_PORTS
 `ifndef MB_TB_GATE
-  check_eq("chain checker violations", dut.u_tb_rep_chain_chk.violations, 0);
-  check_eq("updates seen by the chain checker", dut.u_tb_rep_chain_chk.updates - checker_updates,
-           rep_updates);
-`endif
+  check_eq({what, ": chain checker violations"}, dut.u_tb_rep_chain_chk.violations, 0);
+  check_eq({what, ": updates seen by the chain checker"},
+           dut.u_tb_rep_chain_chk.updates - checker_updates, rep_updates);
 `endif
 endtask
 
-task automatic test_rep_random();
+function automatic string rep_case_path();
   string path;
   if (!$value$plusargs("REP_CASE=%s", path)) begin
     path = $sformatf("dv/tests/cases/repair/%0s_%0d.txt", BUILD == 1 ? "small" : "large", seed);
   end
-  rep_random_case(path);
+  return path;
+endfunction
+
+// TESTS
+// rep_random: every memory, the reset configuration
+task automatic test_rep_random();
+  rep_case_begin(rep_case_path());
+  rep_flow("rep_random", 16'((1 << MB_NMEM) - 1));
+endtask
+
+// rep_random_order: the same maps with the row field stepping fastest and
+// another background, so the analyzers see the fails in another order
+task automatic test_rep_random_order();
+  int bg;
+  bg = 1 + $urandom_range(2);
+  rep_case_begin(rep_case_path());
+  rep_flow("rep_random_order", 16'((1 << MB_NMEM) - 1), 32'h50 | 32'(bg << 2) | 32'h2);
+endtask
+
+// rep_random_subset: a second flow on some memories, faults kept. The
+// tested ones are analyzed afresh on the raw array, the others keep their
+// entries and repairs. Unrepairable memories are always tested again, so
+// an old entry never decides the result.
+task automatic test_rep_random_subset();
+  logic [15:0] subset;
+  rep_case_begin(rep_case_path());
+  rep_flow("rep_subset_all", 16'((1 << MB_NMEM) - 1));
+  subset = 16'($urandom) & 16'((1 << MB_NMEM) - 1);
+  for (int m = 0; m < MB_NMEM; m++) if (rep_verdicts[m].state == MB_REP_UNREP) subset[m] = 1'b1;
+  if (subset == 0) subset = 16'h1;
+  note($sformatf("second flow on memories %h", subset));
+  rep_flow("rep_subset_part", subset);
 endtask
 
 // REPAIR HARDWARE OF THE MACRO MODEL
