@@ -6,6 +6,7 @@ dv/checkers/mb_sup_chk.sv
 dv/checkers/mb_crc_chk.sv
 dv/checkers/mb_clk_chk.sv
 dv/checkers/mb_mbist_chk.sv
+dv/checkers/mb_mbist_rep_chk.sv
 dv/checkers/mb_mbist_bira_chk.sv
 dv/checkers/mb_col_chk.sv
 dv/checkers/mb_lbist_chk.sv
