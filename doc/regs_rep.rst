@@ -125,6 +125,11 @@ six orders cover every sequence of choices, a memory is reported
 unrepairable only if no choice of two rows and two columns covers its
 failures, and a solution uses the fewest spares.
 
+The analyzer gives the result three cycles after the end of the memory
+(``end_i``). The end may come in the same cycle as the memory's last
+fail or in any later cycle, and a fail in the cycle after the end
+belongs to the next memory.
+
 Solution file
 ~~~~~~~~~~~~~
 
