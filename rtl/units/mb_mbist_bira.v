@@ -42,6 +42,7 @@ module mb_mbist_bira #(
   integer                    i;
   integer                    w;
   integer                    k;
+  integer                    e;
   integer                    p;
 
   // INPUT STAGE
@@ -151,7 +152,9 @@ module mb_mbist_bira #(
   // After an end the registers keep the memory's final state for one more cycle, for
   // the result, and stale_q makes the loop see them as empty in that cycle. Emptying
   // clears only the enables, counts and dead flags, and the result masks a row or
-  // column of a slot not in use.
+  // column of a slot not in use. Each sub-analyzer is worked out twice, from its
+  // registers and from empty, and stale_q picks one at the end, so its wide fan-out
+  // stays off the compare and allocation logic.
   reg [NSUB*2*ROW_W-1:0] sa_row_q;
   reg [      NSUB*2-1:0] sa_row_en_q;
   reg [NSUB*2*BIT_W-1:0] sa_col_q;
@@ -180,72 +183,91 @@ module mb_mbist_bira #(
   reg                    cur_lo2_cov;
   reg                    cur_row_slot;
   reg                    cur_col_slot;
+  reg [       ROW_W-1:0] nxt_row      [0:3];  // slot s from the registers at s, from empty at 2 + s
+  reg [       BIT_W-1:0] nxt_col      [0:3];
+  reg [             3:0] nxt_row_en;
+  reg [             3:0] nxt_col_en;
+  reg [       CNT_W-1:0] nxt_cnt      [0:1];
+  reg [             1:0] nxt_dead;
 
   always @(*) begin
-    sa_row_d    = sa_row_q;
-    sa_row_en_d = sa_row_en_q;
-    sa_col_d    = sa_col_q;
-    sa_col_en_d = sa_col_en_q;
-    sa_cnt_d    = sa_cnt_q;
-    sa_dead_d   = sa_dead_q;
-    sa_seen_d   = (sa_seen_q && !sa_stale_q) || in_valid_q;
+    sa_seen_d = (sa_seen_q && !sa_stale_q) || in_valid_q;
 
     for (k = 0; k < NSUB; k = k + 1) begin
-      cur_row[0] = sa_row_q[(2*k)*ROW_W+:ROW_W];
-      cur_row[1] = sa_row_q[(2*k+1)*ROW_W+:ROW_W];
-      cur_col[0] = sa_col_q[(2*k)*BIT_W+:BIT_W];
-      cur_col[1] = sa_col_q[(2*k+1)*BIT_W+:BIT_W];
-      cur_row_en = sa_stale_q ? 2'b00 : sa_row_en_q[2*k+:2];
-      cur_col_en = sa_stale_q ? 2'b00 : sa_col_en_q[2*k+:2];
-      cur_cnt = sa_stale_q ? {CNT_W{1'b0}} : sa_cnt_q[k*CNT_W+:CNT_W];
-      cur_dead = !sa_stale_q && sa_dead_q[k];
-      cur_row_slot = 1'b0;
-      cur_col_slot = 1'b0;
+      for (e = 0; e < 2; e = e + 1) begin
+        cur_row[0] = sa_row_q[(2*k)*ROW_W+:ROW_W];
+        cur_row[1] = sa_row_q[(2*k+1)*ROW_W+:ROW_W];
+        cur_col[0] = sa_col_q[(2*k)*BIT_W+:BIT_W];
+        cur_col[1] = sa_col_q[(2*k+1)*BIT_W+:BIT_W];
+        cur_row_en = (e == 0) ? sa_row_en_q[2*k+:2] : 2'b00;
+        cur_col_en = (e == 0) ? sa_col_en_q[2*k+:2] : 2'b00;
+        cur_cnt = (e == 0) ? sa_cnt_q[k*CNT_W+:CNT_W] : {CNT_W{1'b0}};
+        cur_dead = (e == 0) && sa_dead_q[k];
+        cur_row_slot = 1'b0;
+        cur_col_slot = 1'b0;
 
-      // Covered words
-      cur_lo_cov  = (cur_col_en[0] && cur_col[0] == in_lo_q) || (cur_col_en[1] && cur_col[1] == in_lo_q);
-      cur_lo2_cov = (cur_col_en[0] && cur_col[0] == in_lo2_q) ||
+        // Covered words
+        cur_lo_cov  = (cur_col_en[0] && cur_col[0] == in_lo_q) || (cur_col_en[1] && cur_col[1] == in_lo_q);
+        cur_lo2_cov = (cur_col_en[0] && cur_col[0] == in_lo2_q) ||
           (cur_col_en[1] && cur_col[1] == in_lo2_q);
-      cur_done = (cur_row_en[0] && cur_row[0] == in_row_q) ||
+        cur_done = (cur_row_en[0] && cur_row[0] == in_row_q) ||
           (cur_row_en[1] && cur_row[1] == in_row_q) || (in_cnt_q == 2'd1 && cur_lo_cov) ||
           (in_cnt_q == 2'd2 && cur_lo_cov && cur_lo2_cov) || !in_valid_q;
 
-      // Allocation
-      // A word takes at most two columns and a row, so three steps and a last check
-      // for a missing spare cover every case.
-      for (p = 0; p < 4; p = p + 1) begin
-        if (!cur_done && !cur_dead) begin
-          if (cur_cnt >= av_len[k]) begin
-            cur_dead = 1'b1;
-          end else if (!av_seq[k][cur_cnt[1:0]]) begin
-            cur_row_slot             = !in_avail_q[0] || cur_row_en[0];
-            cur_row[cur_row_slot]    = in_row_q;
-            cur_row_en[cur_row_slot] = 1'b1;
-            cur_cnt                  = cur_cnt + 1'b1;
-            cur_done                 = 1'b1;
-          end else begin
+        // Allocation
+        // A word takes at most two columns and a row, so three steps and a last check
+        // for a missing spare cover every case. A slot in use is never written again, so
+        // slots that change in the middle of a memory kill a sub-analyzer instead of
+        // moving one of its spares.
+        for (p = 0; p < 4; p = p + 1) begin
+          if (!cur_done && !cur_dead) begin
+            cur_row_slot = !in_avail_q[0] || cur_row_en[0];
             cur_col_slot = !in_avail_q[2] || cur_col_en[0];
-            cur_col[cur_col_slot] = cur_lo_cov ? in_lo2_q : in_lo_q;
-            cur_col_en[cur_col_slot] = 1'b1;
-            if (cur_lo_cov) begin
-              cur_lo2_cov = 1'b1;
+            if (cur_cnt >= av_len[k]) begin
+              cur_dead = 1'b1;
+            end else if (!av_seq[k][cur_cnt[1:0]]) begin
+              if (cur_row_en[cur_row_slot]) begin
+                cur_dead = 1'b1;
+              end else begin
+                cur_row[cur_row_slot]    = in_row_q;
+                cur_row_en[cur_row_slot] = 1'b1;
+                cur_cnt                  = cur_cnt + 1'b1;
+                cur_done                 = 1'b1;
+              end
+            end else if (cur_col_en[cur_col_slot]) begin
+              cur_dead = 1'b1;
             end else begin
-              cur_lo_cov = 1'b1;
+              cur_col[cur_col_slot] = cur_lo_cov ? in_lo2_q : in_lo_q;
+              cur_col_en[cur_col_slot] = 1'b1;
+              if (cur_lo_cov) begin
+                cur_lo2_cov = 1'b1;
+              end else begin
+                cur_lo_cov = 1'b1;
+              end
+              cur_cnt  = cur_cnt + 1'b1;
+              cur_done = (in_cnt_q == 2'd1) || (in_cnt_q == 2'd2 && cur_lo_cov && cur_lo2_cov);
             end
-            cur_cnt  = cur_cnt + 1'b1;
-            cur_done = (in_cnt_q == 2'd1) || (in_cnt_q == 2'd2 && cur_lo_cov && cur_lo2_cov);
           end
         end
+
+        nxt_row[2*e]       = cur_row[0];
+        nxt_row[2*e+1]     = cur_row[1];
+        nxt_col[2*e]       = cur_col[0];
+        nxt_col[2*e+1]     = cur_col[1];
+        nxt_row_en[2*e+:2] = cur_row_en;
+        nxt_col_en[2*e+:2] = cur_col_en;
+        nxt_cnt[e]         = cur_cnt;
+        nxt_dead[e]        = cur_dead;
       end
 
-      sa_row_d[(2*k)*ROW_W+:ROW_W]   = cur_row[0];
-      sa_row_d[(2*k+1)*ROW_W+:ROW_W] = cur_row[1];
-      sa_col_d[(2*k)*BIT_W+:BIT_W]   = cur_col[0];
-      sa_col_d[(2*k+1)*BIT_W+:BIT_W] = cur_col[1];
-      sa_row_en_d[2*k+:2]            = cur_row_en;
-      sa_col_en_d[2*k+:2]            = cur_col_en;
-      sa_cnt_d[k*CNT_W+:CNT_W]       = cur_cnt;
-      sa_dead_d[k]                   = cur_dead;
+      sa_row_d[(2*k)*ROW_W+:ROW_W]   = sa_stale_q ? nxt_row[2] : nxt_row[0];
+      sa_row_d[(2*k+1)*ROW_W+:ROW_W] = sa_stale_q ? nxt_row[3] : nxt_row[1];
+      sa_col_d[(2*k)*BIT_W+:BIT_W]   = sa_stale_q ? nxt_col[2] : nxt_col[0];
+      sa_col_d[(2*k+1)*BIT_W+:BIT_W] = sa_stale_q ? nxt_col[3] : nxt_col[1];
+      sa_row_en_d[2*k+:2]            = sa_stale_q ? nxt_row_en[3:2] : nxt_row_en[1:0];
+      sa_col_en_d[2*k+:2]            = sa_stale_q ? nxt_col_en[3:2] : nxt_col_en[1:0];
+      sa_cnt_d[k*CNT_W+:CNT_W]       = sa_stale_q ? nxt_cnt[1] : nxt_cnt[0];
+      sa_dead_d[k]                   = sa_stale_q ? nxt_dead[1] : nxt_dead[0];
     end
   end
 
