@@ -150,6 +150,7 @@ module mb_mbist_flow #(
   reg             slot_any;
   reg [ NMEM-1:0] mem_first;
   reg [MEM_W-1:0] mem_pick;
+  reg [REP_W-1:0] mem_word;
   reg             mem_any;
   reg [MEM_W-1:0] pick_mem;
   reg [      1:0] pick_state;
@@ -161,9 +162,11 @@ module mb_mbist_flow #(
     mem_first = wr_pend_q & (~wr_pend_q + 1'b1);
     mem_any   = |wr_pend_q;
     mem_pick  = {MEM_W{1'b0}};
+    mem_word  = {REP_W{1'b0}};
     for (m = 0; m < NMEM; m = m + 1) begin
       if (mem_first[m]) begin
         mem_pick = m[MEM_W-1:0];
+        mem_word = sol_word_i[m*REP_W+:REP_W];
       end
     end
 
@@ -184,7 +187,7 @@ module mb_mbist_flow #(
     end else begin
       pick_mem   = mem_pick;
       pick_state = wr_spare_q ? MB_REP_SPARE : MB_REP_NONE;
-      pick_word  = wr_spare_q ? sol_word_i[mem_pick*REP_W+:REP_W] : {REP_W{1'b0}};
+      pick_word  = wr_spare_q ? mem_word : {REP_W{1'b0}};
     end
   end
 
@@ -218,9 +221,14 @@ module mb_mbist_flow #(
         end
       end
 
-      first_word[l] = sol_word_i[first_mem_q[l*MEM_W+:MEM_W]*REP_W+:REP_W];
-      first_row[l]  = {{(MB_REP_ROW_W - ROW_W) {1'b0}}, first_row_q[l*ROW_W+:ROW_W]};
-      first_bit[l]  = first_bit_q[l*BIT_W+:BIT_W];
+      first_word[l] = {REP_W{1'b0}};
+      for (m = 0; m < NMEM; m = m + 1) begin
+        if (first_mem_q[l*MEM_W+:MEM_W] == m[MEM_W-1:0]) begin
+          first_word[l] = sol_word_i[m*REP_W+:REP_W];
+        end
+      end
+      first_row[l] = {{(MB_REP_ROW_W - ROW_W) {1'b0}}, first_row_q[l*ROW_W+:ROW_W]};
+      first_bit[l] = first_bit_q[l*BIT_W+:BIT_W];
       if (first_word[l][MB_REP_ROW0+MB_REP_ROW_W] &&
           first_word[l][MB_REP_ROW0+:MB_REP_ROW_W] == first_row[l]) begin
         first_slot[l] = SLOT_ROW0;
