@@ -104,6 +104,20 @@ Proofs
        engine is still hung.
      - As built, whole mb_seq
      - ``smtbmc`` with Yices, 40 cycles
+   * - ``rep``
+     - mb_mbist_rep_load pulses ``rep_upd_o`` only in cycle ``2N + 4``
+       after ``load_i``, after exactly ``2N`` shifts, when no echo bit of
+       the second pass differed from the file bit sent at that shift and
+       no abort or freeze came in the load before. Every shift sends the
+       file bit due, one per cycle from cycle 3. A clean load ends with
+       ``load_ok_o`` in cycle ``2N + 5``, a mismatch ends it two cycles
+       later with ``load_fault_o`` and the memory of the first bad bit,
+       and an abort or freeze ends it in the next cycle. Shift and update
+       are never together and never in a second frozen cycle. The file of
+       mb_mbist_rep holds through the freeze, a load and a refused write.
+     - Loader with 3 memories of 4-bit words (``N`` = 12), window and
+       file as built with 2 memories
+     - ``abc pdr``, unbounded
 
 In ``seq_arb`` the stage walk is replaced by a free one that starts only
 unowned engines while its POST is active and not frozen, aborts only its
@@ -117,6 +131,17 @@ once, so 40 cycles hold about three POSTs with resets, stops and
 watchdog expiries between them. A watchdog limit can be written small
 through the register bus, so expiries are reached. Longer engine runs
 are not covered by the bound.
+
+In ``rep`` the loader is a second instance with its word width reduced
+through a parameter, and reads a file that the wrapper changes only
+while no load runs. That the real file holds is proved on mb_mbist_rep.
+``rep_sdi_i``, the abort, the freeze, both resets and the register bus
+are free in every cycle. The wrapper models the load from its own
+counters: it expects the file bit ``C[N-1-k]`` at shift ``k`` of each
+pass and counts any other echo bit in the second pass as a mismatch.
+The simulation form runs two memories of 42-bit words against a chain
+model that inverts one echo bit of the second pass in a third of the
+loads.
 
 Results
 -------
@@ -153,12 +178,18 @@ jobs.
    * - ``seq_walk`` ``cover``
      - All six reached
      - 24 s
+   * - ``rep``
+     - Pass
+     - 23 s
 
 ``make formal-sim`` passes for all five wrappers in about two seconds.
 The ``seq_arb`` and ``seq_walk`` simulations fail unless engines hung in
 the run (99 hangs and 13 hang records with seed 1), and the ``flt``
 simulation fails unless fatal events fell in the freeze (14 with seed 1),
 so that their properties cannot hold only vacuously.
+The ``rep`` simulation fails unless it saw at least 20 updates, 20 chain
+faults, 5 cut loads and 5 refused file writes (612, 323, 81 and 5,432
+with seed 1).
 
 Limits
 ------
@@ -176,6 +207,9 @@ Limits
 - The order of the events of one cycle in the failure log is not stated
   in the specification. The proof takes the lowest lane first, as the
   log does.
+- The repair loader is proved with 4-bit words. Its 42-bit form is the
+  same RTL, and runs in the simulation form of ``rep``, in the unit
+  testbench and under the bound checker.
 - The proofs work on clock cycles. That no retained flop sees an edge of
   ``rst_n`` follows from the internal reset being a ``clk`` flop with the
   power-on reset as its only asynchronous input, which the proof does not

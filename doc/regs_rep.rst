@@ -77,6 +77,77 @@ A load that is stopped, aborted or cut by a warm reset never pulses
 While a load runs, every collar holds ``fn_ready_o`` low, so a
 functional request waits and is never dropped.
 
+Load timing
+~~~~~~~~~~~
+
+The loader (mb_mbist_rep_load) takes one bit of the file per cycle
+through a three-stage pipeline: a counter names the memory and bit, the
+next stage registers that memory's word, and the last registers the bit
+on ``rep_sdo_o`` with ``rep_shift_o``. The second pass fetches the words
+from the file again. The file cannot change during a load, because a
+software write is refused while ``STATUS.BUSY`` is high and the flow
+must not pulse ``sol_wr_i`` while ``load_busy_o`` is high. In the second
+pass the bit that leaves the chain at a shift is therefore compared with
+the bit sent at the same shift, which is the one sent at that shift of
+the first pass.
+
+With ``load_i`` high in cycle 0 and ``N = 42 * NMEM``, a load with no
+mismatch, abort or freeze runs as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Event
+     - Cycle
+     - Large (``N`` = 672)
+     - Small (``N`` = 168)
+   * - ``load_busy_o`` rises
+     - 1
+     - 1
+     - 1
+   * - First shift (``C[N-1]`` of the file)
+     - 3
+     - 3
+     - 3
+   * - Last shift
+     - ``2N + 2``
+     - 1,346
+     - 338
+   * - ``rep_upd_o``
+     - ``2N + 4``
+     - 1,348
+     - 340
+   * - ``load_done_o`` with ``load_ok_o``
+     - ``2N + 5``
+     - 1,349
+     - 341
+
+``rep_shift_o`` is high in every cycle from 3 to ``2N + 2``, so there
+are exactly ``2N`` shifts before the update. ``load_busy_o`` stays high
+up to and including the cycle of ``load_done_o``, and ``load_i`` is
+ignored while it is high.
+
+A load ends early in these cases:
+
+- A mismatch at a shift in cycle ``t`` ends the load with
+  ``load_done_o`` and ``load_fault_o`` in cycle ``t + 2``. At most one
+  more shift follows, in cycle ``t + 1``. ``load_mem_o`` names the
+  memory of the first mismatching bit and ``STATUS.CHAIN_FAULT`` is set.
+- ``load_abort_i`` or the freeze high in any cycle ``t`` from 1 to
+  ``2N + 3`` ends the load with ``load_done_o`` in cycle ``t + 1``,
+  with no update and no shift after cycle ``t``. ``load_ok_o`` is low,
+  and ``load_fault_o`` is high only if a mismatch was already seen.
+- A warm reset clears the loader at once, with no ``load_done_o``.
+
+Once ``rep_upd_o`` is high the update has been sent, so an abort in that
+cycle still ends with ``load_ok_o``. Every output of the loader is a
+flop. A shift or update that was registered in the cycle before the
+freeze rises still goes out in the first frozen cycle, as a collar
+access does, and none goes out from the second frozen cycle on. The
+internal reset follows the freeze by two cycles, so that last edge
+completes before it.
+
 Analysis
 ~~~~~~~~
 
@@ -260,10 +331,12 @@ MBIST run. Its result is ``MB_ST_PASS`` with ``MB_CODE_NONE``, or
 Budget
 ~~~~~~
 
-A load is two passes of ``42 * NMEM`` shifts. The worst flow (every memory
-repaired and every one retried) is four Marches per lane and four loads,
-about 4 x 164 K + 4 x 1,344 = 661 K cycles. The reset value of the MEM
-stage watchdog (``WDOG2``) is 786,432 cycles to cover it.
+A load is two passes of ``42 * NMEM`` shifts and takes
+``2 * 42 * NMEM + 5`` cycles from ``load_i`` to ``load_done_o``. The
+worst flow (every memory repaired and every one retried) is four Marches
+per lane and four loads, about 4 x 164 K + 4 x 1,349 = 661 K cycles. The
+reset value of the MEM stage watchdog (``WDOG2``) is 786,432 cycles to
+cover it.
 
 Window 10 registers
 ~~~~~~~~~~~~~~~~~~~
@@ -274,8 +347,12 @@ writes. No register returns a read error. ``STATE``, ``ROWS*`` and
 only. ``CTRL`` and ``STATUS`` are reset by every reset.
 
 A write to the solution file while ``STATUS.BUSY`` is high is ignored and
-sets ``STATUS.WR_REFUSED``. Entries of memories ``NMEM`` and up read as
-zero and ignore writes.
+sets ``STATUS.WR_REFUSED``. A write from the flow (``sol_wr_i``) takes
+priority over a software write in the same cycle, which is then ignored
+and refused in the same way. While the freeze is high neither writer
+changes the file, and no refusal is recorded. Entries of memories
+``NMEM`` and up read as zero and ignore writes. A status bit that is set
+in the same cycle as a write of one to clear it stays set.
 
 .. list-table::
    :header-rows: 1
