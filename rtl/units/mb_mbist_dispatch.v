@@ -357,17 +357,19 @@ module mb_mbist_dispatch #(
       localparam integer BASE = g * MPG;
       localparam [MEM_W-1:0] BASE_ID = BASE[MEM_W-1:0];
 
-      wire [MEM_W-1:0] lane_mem;
-      wire [      2:0] res_count;
+      wire [  MEM_W-1:0] lane_mem;
+      wire [  4*MPG-1:0] lane_avail;
+      wire [        2:0] res_count;
 
-      assign lane_mem = BASE_ID + {{(MEM_W - LM_W) {1'b0}}, lane_req_mem[g*LM_W+:LM_W]};
+      assign lane_mem   = BASE_ID + {{(MEM_W - LM_W) {1'b0}}, lane_req_mem[g*LM_W+:LM_W]};
+      assign lane_avail = avail_i[BASE*4+:4*MPG];
 
       always @(posedge clk or negedge rst_clk_n) begin
         if (!rst_clk_n) begin
           avail_q[g*4+:4]           <= 4'hF;
           end_mem_q[g*MEM_W+:MEM_W] <= {MEM_W{1'b0}};
         end else begin
-          avail_q[g*4+:4] <= avail_i[lane_mem*4+:4];
+          avail_q[g*4+:4] <= lane_avail[lane_req_mem[g*LM_W+:LM_W]*4+:4];
           if (lane_rel[g]) begin
             end_mem_q[g*MEM_W+:MEM_W] <= lane_mem;
           end
