@@ -349,17 +349,17 @@ module mb_mbist_dispatch #(
   // the last group event of the memory, so it also ends the analysis.
   localparam integer REP_W = `MB_REP_WORD_W;
 
-  reg [     4*NGRP-1:0] avail_q;
-  reg [ NGRP*MEM_W-1:0] end_mem_q;
+  reg [    4*NGRP-1:0] avail_q;
+  reg [NGRP*MEM_W-1:0] end_mem_q;
 
   generate
     for (g = 0; g < NGRP; g = g + 1) begin : g_ana
       localparam integer BASE = g * MPG;
       localparam [MEM_W-1:0] BASE_ID = BASE[MEM_W-1:0];
 
-      wire [  MEM_W-1:0] lane_mem;
-      wire [  4*MPG-1:0] lane_avail;
-      wire [        2:0] res_count;
+      wire [MEM_W-1:0] lane_mem;
+      wire [4*MPG-1:0] lane_avail;
+      wire [      2:0] res_count;
 
       assign lane_mem   = BASE_ID + {{(MEM_W - LM_W) {1'b0}}, lane_req_mem[g*LM_W+:LM_W]};
       assign lane_avail = avail_i[BASE*4+:4*MPG];
