@@ -56,7 +56,10 @@ Testbench
    * - ``mb_sram_bfm``
      - 4,096 x 64 single-port macro, read data the cycle after the read.
        Stuck-at, transition and coupling faults (inverting or setting,
-       between any two cells), peek, poke and fill
+       between any two cells), stuck-at regions (a row, a column, several
+       bits of a word), peek, poke and fill. Its 42 bits of the repair
+       chain, the repair latches, and two spare rows and two spare
+       columns with cells and stuck-at faults of their own
    * - ``mb_iso_bfm``
      - Isolation acknowledge after a programmed delay, or never, or late:
        a set delay after every request, withdrawn or not. Checks that
@@ -901,6 +904,81 @@ scheduler tests is because the small build has no scheduler.
        and MEM reads ABORTED with ``FIRST`` empty. The bank is compared
        with the model after each reset. Both builds.
      - Clocks and resets; Result bank, Recovery after a warm reset
+
+Memory repair: models and random maps
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every macro model holds its part of the repair chain and the repair
+latches that ``rep_upd_o`` loads. A read or write goes through the active
+repair word: a replaced row is served by its spare row, a replaced bit by
+its spare column, and the array cells behind them are neither read nor
+written. The testbench chains the macros from ``rep_sdo_o`` to
+``rep_sdi_i``, can hold any link stuck at 0 or 1, and counts shifts and
+update pulses. The bound checker ``tb_rep_chain_chk`` asserts at the
+top's ports that shift and update are never high together, that an
+update is a one-cycle pulse, and that it follows two passes of
+``42 * NMEM`` shifts in which the second pass was sent equal to the first
+and came back unchanged.
+
+The expected verdicts come from ``dv/model/bira_model.py``. It tries
+every choice of up to two failing rows and two failing bits, with
+retired slots left out, and returns the repair with the fewest spares.
+``bira_model.py --self-test`` checks it on hand cases and against a wider
+enumeration on small maps. ``dv/model/repair_cases.py`` writes eight case
+files per build to ``dv/tests/cases/repair``, each with its stuck-at
+regions, the state and fewest spares of every memory, and the run's
+result. Odd seeds repair every failing memory and even seeds hold one or
+more unrepairable memories. The small build's first seed has no fault.
+Every file fails all four memories of one lane at their last and first
+addresses, and mixes single cells, full rows and columns, words with
+three to eight failing bits, two cells of one row or one column and
+cells of adjacent addresses.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Test
+     - Covers
+     - Answers
+   * - ``rep_random``
+     - The faults of the case file named by ``+REP_CASE``, then a
+       software MBIST in the reset configuration. ``STATE``, ``ROWS`` and
+       ``COLS`` of every memory against the file: the state, the fewest
+       spares, every injected cell under a replaced row or bit, and an
+       empty word without a repair. Each macro's active word equals its
+       entry. The result follows the result table, and is checked against
+       the file's. ``STATUS.REPAIRED``, ``irq_o`` with ``CTRL.IRQ_EN``,
+       one load, or two when a memory took spares, of ``2 * 42 * NMEM``
+       shifts each, ``err_n_o`` high when every memory was repaired, and
+       the ``MB_SRC_MEM`` events and ``FIRST`` of unrepairable ones.
+       Functional reads and writes at every faulty address of each
+       repaired memory. Both builds, eight files each
+     - Memory repair: Repair word and chain, Analysis, Solution file,
+       Flow of a destructive run, Window 10 registers
+   * - ``rep_random_order``
+     - The same checks with ``ROW_FAST`` set and a background other than
+       solid, so the analyzers take the fails in another order. Both
+       builds
+     - Memory repair: Analysis; Memory test, Addressing and backgrounds
+   * - ``rep_random_subset``
+     - A full flow, then a second one on random memories with the faults
+       left in place. The tested memories are analyzed afresh from the
+       raw array, and the others keep their entries and their macros'
+       repair. Unrepairable memories are always tested again. Both builds
+     - Memory repair: Flow of a destructive run
+   * - ``rep_sram_model``
+     - The macro model alone, with repair words forced into two macros.
+       Functional reads and writes see the spare rows and columns in place
+       of faulty array cells, the faults of spare cells, and the array
+       faults again once the repair is removed. Both builds
+     - Testbench
+
+Two rules are read as follows. A spare column replaces its bit also in a
+word that a spare row serves, which only matters for faults in spare
+cells. An unrepairable memory left out of a later run is not counted in
+that run's result, so ``rep_random_subset`` always tests such memories
+again.
 
 Cover points
 ------------
