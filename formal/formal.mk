@@ -1,6 +1,6 @@
 FORMAL_DIR ?= $(BUILD)/formal
 SBY ?= sby
-FORMAL_RUNS ?= rst_ctrl flt col_log seq_arb:owner seq_arb:release seq_walk:bmc seq_walk:cover rep
+FORMAL_RUNS ?= rst_ctrl flt col_log seq_arb:owner seq_arb:release seq_walk:bmc seq_walk:cover bira rep
 
 .PHONY: formal
 
@@ -31,7 +31,7 @@ formal:
 # SAME PROPERTIES IN SIMULATION
 # Each wrapper also runs as its own testbench with random inputs and checks
 # the concurrent form of its properties. Its files are those of its proof.
-FORMAL_SIMS ?= rst_ctrl flt col_log seq_arb seq_walk rep
+FORMAL_SIMS ?= rst_ctrl flt col_log seq_arb seq_walk bira rep
 FORMAL_SIM_SEED ?= 1
 
 .PHONY: formal-sim
