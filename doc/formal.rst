@@ -32,7 +32,7 @@ stated as an assumption about the unit:
 Each property is written twice in its wrapper. Under ``FORMAL`` it is an
 immediate assertion on history flops, which is the form the proof tools
 take. Otherwise the same rule is a concurrent assertion, and the wrapper
-becomes a testbench with random inputs. ``make formal-sim`` runs all five wrappers
+becomes a testbench with random inputs. ``make formal-sim`` runs every wrapper
 that way in the simulator, 20,000 cycles for mb_rst_ctrl and 200,000 for
 the others. Assertions named ``h_*`` are helpers. They hold on their own
 and make the properties inductive.
@@ -118,6 +118,18 @@ Proofs
      - Loader with 3 memories of 4-bit words (``N`` = 12), window and
        file as built with 2 memories
      - ``abc pdr``, unbounded
+   * - ``bira``
+     - Once a watched fail (an address and one of its failing bits) has
+       been accepted, every live sub-analyzer of mb_mbist_bira replaces
+       its row or its bit until a clear or an end empties them. A repaired
+       result of a memory with the watched fail replaces its row or its
+       bit. A result comes exactly three cycles after every end without a
+       clear in its cycle. It is ``MB_REP_NONE`` exactly when the memory
+       had no accepted fail, and ``MB_REP_UNREP`` only when every
+       sub-analyzer was dead.
+     - 8 rows of two 4-bit words (``AW`` = 4, ``CW`` = 1, ``DW`` = 4), the
+       watched fail chosen freely
+     - ``smtbmc`` with Yices, k-induction of depth 4, unbounded
 
 In ``seq_arb`` the stage walk is replaced by a free one that starts only
 unowned engines while its POST is active and not frozen, aborts only its
@@ -142,6 +154,15 @@ pass and counts any other echo bit in the second pass as a mismatch.
 The simulation form runs two memories of 42-bit words against a chain
 model that inverts one echo bit of the second pass in a third of the
 loads.
+
+In ``bira`` a fail word has at least one failing bit, and the available
+slots are held from the first accepted fail of a memory up to its end,
+as the analyzer's interface asks. Clears, ends, resets and the slots
+between memories are free. The helpers tie the wrapper's copy of the
+input stage to the unit. That a solution uses the fewest spares is not
+proved here. The unit testbench (``dv/unit/bira``) checks it on the
+product geometry and on 72-bit words against a search over every choice
+of rows and columns.
 
 Results
 -------
@@ -181,8 +202,11 @@ jobs.
    * - ``rep``
      - Pass
      - 23 s
+   * - ``bira``
+     - Pass
+     - 25 s
 
-``make formal-sim`` passes for all five wrappers in about two seconds.
+``make formal-sim`` passes for every wrapper in about five seconds.
 The ``seq_arb`` and ``seq_walk`` simulations fail unless engines hung in
 the run (99 hangs and 13 hang records with seed 1), and the ``flt``
 simulation fails unless fatal events fell in the freeze (14 with seed 1),
@@ -190,6 +214,9 @@ so that their properties cannot hold only vacuously.
 The ``rep`` simulation fails unless it saw at least 20 updates, 20 chain
 faults, 5 cut loads and 5 refused file writes (612, 323, 81 and 5,432
 with seed 1).
+The ``bira`` simulation fails unless it saw repaired results of memories
+with the watched fail and unrepairable results (1,079 and 2,080 with
+seed 1).
 
 Limits
 ------
@@ -210,6 +237,10 @@ Limits
 - The repair loader is proved with 4-bit words. Its 42-bit form is the
   same RTL, and runs in the simulation form of ``rep``, in the unit
   testbench and under the bound checker.
+- The redundancy analyzer is proved with 4-bit words and 3-bit rows.
+  The order logic and the slot rules do not depend on these widths, but
+  the input stage that finds the lowest failing bits is only simulated
+  at 64 and 72 bits.
 - The proofs work on clock cycles. That no retained flop sees an edge of
   ``rst_n`` follows from the internal reset being a ``clk`` flop with the
   power-on reset as its only asynchronous input, which the proof does not
