@@ -44,6 +44,7 @@ class mb_tlm_post;
   int                ngrp;
   int                nrail;
   int                nclk;
+  bit                repair_en;  // CTRL.EN of window 10: the MEM stage loads the chain first
 
   // EXPECTED ENGINE RESULTS AND CYCLE BOUNDS
   logic        [2:0] status[NSTG];
@@ -64,6 +65,7 @@ class mb_tlm_post;
     ngrp  = (build == 1) ? 1 : 4;
     nrail = (build == 1) ? 4 : 8;
     nclk  = (build == 1) ? 2 : 4;
+    repair_en = 1'b1;
     clear();
   endfunction
 
@@ -154,8 +156,9 @@ class mb_tlm_post;
     status[MB_STG_MEM] = MB_ST_PASS;
     code[MB_STG_MEM]   = MB_CODE_NONE;
     item[MB_STG_MEM]   = 8'd0;
-    low[MB_STG_MEM]    = march_cycles(nmem / ngrp);
-    high[MB_STG_MEM]   = low[MB_STG_MEM] + (nmem / ngrp) * POST_MEM_RELEASE + 32;
+    low[MB_STG_MEM]    = march_cycles(nmem / ngrp) + (repair_en ? 2 * REP_W * nmem : 0);
+    high[MB_STG_MEM]   = low[MB_STG_MEM] + (nmem / ngrp) * POST_MEM_RELEASE + 32 +
+        (repair_en ? REP_LOAD_SLACK : 0);
   endfunction
 
   // mem_stuck(memory, address, bit, value): March C- on a solid background

@@ -1,4 +1,4 @@
-// REGISTER MAP OF WINDOWS 0 TO 9
+// REGISTER MAP OF WINDOWS 0 TO 10
 typedef enum int {
   REG_STORE,     // writable bits read back as written
   REG_PARENT,    // a stage parent not below its own stage reads 7
@@ -14,6 +14,7 @@ typedef struct {
   logic [31:0] w1c;
   reg_rule_t   rule;
   bit          stale;     // read-only contents without a reset value
+  bit          retained;  // kept through a warm reset
   bit          read_error;  // an idle read ends with PSLVERR and zero data
 } reg_desc_t;
 
@@ -50,6 +51,7 @@ class mb_tlm_regs;
     add_pm(tables);
     add_crc();
     if (has_rts) add_rts();
+    add_rep();
     add_holes();
   endfunction
 
@@ -65,6 +67,7 @@ class mb_tlm_regs;
     desc.w1c = w1c;
     desc.rule = rule;
     desc.stale = 1'b0;
+    desc.retained = 1'b0;
     desc.read_error = 1'b0;
     regs.push_back(desc);
   endfunction
@@ -103,7 +106,7 @@ class mb_tlm_regs;
 
   // WINDOW 1
   function void add_seq();
-    int unsigned limits[NSTG] = '{32_768, 8_192, 262_144, 2_097_152, 1_048_576};
+    int unsigned limits[NSTG] = '{32_768, 8_192, 786_432, 2_097_152, 1_048_576};
     add("seq STG_EN", 16'h1000, 32'h0000_001F, 32'h0000_001F);
     add("seq STG_PARENT", 16'h1004, 32'h0001_2107, 32'h0007_7777, '0, '1, REG_PARENT);
     for (int s = 0; s < NSTG; s++)
@@ -296,11 +299,31 @@ class mb_tlm_regs;
     for (int i = 0; i < 32; i++) add($sformatf("rts AGE%0d", i), 16'h9100 + 16'(4 * i), '0, '0);
   endfunction
 
+  // WINDOW 10
+  // The solution file is on the power-on reset only.
+  function void add_rep();
+    add("rep CTRL", 16'hA000, 32'h0000_0001, 32'h0000_0003);
+    add("rep STATUS", 16'hA004, '0, '0, 32'h0000_0007);
+    add("rep STATE", 16'hA008, '0, (nmem == 16) ? 32'hFFFF_FFFF : 32'h0000_00FF);
+    regs[regs.size()-1].retained = 1'b1;
+    for (int m = 0; m < 16; m++) begin
+      add($sformatf("rep ROWS%0d", m), 16'hA100 + 16'(8 * m), '0, (m < nmem) ? 32'h1FFF_1FFF : '0);
+      regs[regs.size()-1].retained = 1'b1;
+      add($sformatf("rep COLS%0d", m), 16'hA104 + 16'(8 * m), '0, (m < nmem) ? 32'h0000_FFFF : '0);
+      regs[regs.size()-1].retained = 1'b1;
+    end
+  endfunction
+
+  // window_mapped(w): the window has a unit in this build
+  function bit window_mapped(int w);
+    return w < 9 || (w == 9 && has_rts) || w == 10;
+  endfunction
+
   // UNUSED OFFSETS
   // Gaps between registers, the last word of each window, and every
   // register's offset with bit 11 or bit 10 flipped, which no window uses.
   function void add_holes();
-    logic [11:0] gaps[10][$];
+    logic [11:0] gaps[11][$];
     gaps[0] = '{12'h014, 12'h0FC, 12'h114, 12'h134, 12'h144, 12'h174};
     gaps[1] = '{12'h008, 12'h00C, 12'h024, 12'h02C, 12'h038};
     gaps[2] = '{12'h018, 12'h01C, 12'h028, 12'h03C, 12'h050};
@@ -311,7 +334,9 @@ class mb_tlm_regs;
     gaps[7] = '{12'h040, 12'h07C, 12'h1C0, 12'h200};
     gaps[8] = '{12'h01C, 12'h100};
     gaps[9] = '{12'h028, 12'h03C, 12'h050, 12'h0C0, 12'h180};
-    for (int w = 0; w < first_unmapped; w++) begin
+    gaps[10] = '{12'h00C, 12'h010, 12'h0FC, 12'h180, 12'h200};
+    for (int w = 0; w < 11; w++) begin
+      if (!window_mapped(w)) continue;
       for (int i = 0; i < gaps[w].size(); i++) holes.push_back(16'(w << 12) | 16'(gaps[w][i]));
       holes.push_back(16'(w << 12) | 16'hFFC);
     end

@@ -1,7 +1,7 @@
 // MEMORY REPAIR
 localparam int REP_W = MB_REP_WORD_W;
 localparam int REP_ROW_WORDS = 8;  // words of one row, addr >> 3 is the row
-localparam int REP_LOAD_SLACK = 32;  // request to the first shift and last shift to the update
+localparam int REP_LOAD_SLACK = 64;  // request to the first shift and last shift to the update
 localparam int REP_MARCH_SLACK = 400;  // lane start, holding time and drain of one March step
 
 typedef enum int {
@@ -496,12 +496,12 @@ class mb_tlm_rep extends mb_tlm_mem;
     end
     for (int i = 0; i < length; i++) chain.push_back(1'b0);
     loads++;
-    shift_count += 2 * length;
     item = 0;
     for (int pass = 0; pass < 2; pass++) begin
       for (int k = 0; k < length; k++) begin
         bit out;
         out = (link_on && link_mem == nmem - 1) ? link_value : chain[length-1];
+        shift_count++;
         if (pass == 1 && out != sent[k]) begin
           item = nmem - 1 - k / REP_W;
           return 1'b0;
@@ -545,10 +545,16 @@ class mb_tlm_rep extends mb_tlm_mem;
   // step_load(kind, now): one load of the flow; 0 ends the flow on a chain fault
   function bit step_load(rep_phase_kind_t kind, ref longint unsigned now);
     int item;
+    longint unsigned shifts;
     add_phase(kind, '0, now, load_cycles());
-    now += load_cycles();
+    shifts = shift_count;
     flow_high += REP_LOAD_SLACK;
-    if (chain_load(item)) return 1'b1;
+    if (chain_load(item)) begin
+      now += load_cycles();
+      return 1'b1;
+    end
+    now += shift_count - shifts;
+    phases[phases.size()-1].length = shift_count - shifts;
     chain_fault = 1'b1;
     chain_item = item;
     st_chain_fault = 1'b1;
