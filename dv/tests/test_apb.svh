@@ -60,6 +60,7 @@ task automatic test_apb_protocol();
   // unmapped windows give PSLVERR both ways and read zero
   unmapped_from = MB_HAS_RTS ? 10 : 9;
   for (int w = unmapped_from; w < 16; w++) begin
+    if (w == MB_WIN_REP) continue;
     apb.read(16'(w << 12), data, err);
     check(err === 1'b1, $sformatf("read of unmapped window %0d without PSLVERR", w));
     check_eq($sformatf("read data of unmapped window %0d", w), data, 32'h0);

@@ -127,7 +127,7 @@ endtask
 // warm reset
 task automatic test_cover_config_regs();
   logic [31:0] seq_reset[7] = '{32'h0000_001F, 32'h0001_2107, 32'h0000_8000, 32'h0000_2000,
-                                32'h0004_0000, 32'h0020_0000, 32'h0010_0000};
+                                32'h000C_0000, 32'h0020_0000, 32'h0010_0000};
   logic [15:0] seq_addr[7] = '{16'h1000, 16'h1004, 16'h1010, 16'h1014, 16'h1018, 16'h101C, 16'h1020};
   logic [31:0] seq_mask[7] = '{32'h0000_001F, 32'h0007_7777, 32'h00FF_FFFF, 32'h00FF_FFFF,
                                32'h00FF_FFFF, 32'h00FF_FFFF, 32'h00FF_FFFF};

@@ -15,10 +15,11 @@ localparam logic [15:0] MBI_TR_NEXT = 16'h5030;
 localparam logic [15:0] MBI_UCODE0 = 16'h5040;
 localparam logic [15:0] MBI_LOG_STAT = 16'h5080;
 localparam logic [15:0] MBI_LOG_INFO0 = 16'h5100;
+localparam logic [15:0] MBI_REP_CTRL = 16'hA000;  // repair CTRL of window 10
 
 localparam int MEM_POLL_CYCLES = 256;
 
-mb_tlm_pkg::mb_tlm_mem mem_model;
+mb_tlm_pkg::mb_tlm_rep mem_model;
 logic [63:0] mem_sb[MB_NMEM][4096];  // functional view of every memory
 bit   [63:0] mem_sb_known[MB_NMEM][4096];  // bits of mem_sb that are checked
 
@@ -336,6 +337,10 @@ task automatic mem_begin(input bit strap = 1'b0);
   engines_setup();
   if (mem_model == null) mem_model = new(BUILD);
   mem_model.config_defaults();
+  mem_model.rep_power_on();
+  // The March tests clear CTRL.EN in mem_write_config; a test of the
+  // repair flow sets it again.
+  mem_model.en = 1'b0;
   mem_clear_faults();
   for (int m = 0; m < MB_NMEM; m++) begin
     mem_destructive[m] = 1'b0;
@@ -354,6 +359,7 @@ task automatic mem_write_config();
   if (MB_NMEM > 8) wr(MBI_WEIGHT1, mem_model.weight_word(1));
   wr(MBI_PAUSE, 32'(mem_model.pause));
   for (int e = 0; e < 8; e++) wr(MBI_UCODE0 + 16'(4 * e), mem_model.ucode[e]);
+  wr(MBI_REP_CTRL, mem_model.ctrl_reg());
 endtask
 
 // mem_wait_idle(limit, what): polls STATUS.BUSY, returns the cycles waited
@@ -381,7 +387,7 @@ task automatic mem_sw_run(input string what, input bit transparent = 1'b0, input
   wr(REG_STATUS, 32'h0000_00FF);
   tlm.reg_status = '0;
   run_key(MB_TGT_MBIST, MB_KEY_START, {5'd0, transparent});
-  mem_wait_idle(lanes * mem_model.run_ops() + 20_000, what, took);
+  mem_wait_idle(lanes * mem_model.run_ops() + mem_model.run_slack() + 20_000, what, took);
   mem_last_took = took;
   figure({what, "_cycles"}, took);
   tlm.reg_status[ST_SW_DONE] = 1'b1;
@@ -425,12 +431,12 @@ task automatic mem_post(input string what);
   for (int m = 0; m < MB_NMEM; m++) mem_destructive[m] = mem_model.mem_en[m];
   mem_model.run_destructive();
   post_start_key();
-  wait_post_done(mem_model.run_ops() + 20_000, done);
+  wait_post_done(mem_model.run_ops() + mem_model.run_slack() + 20_000, done);
   check(done, {what, ": POST did not finish"});
   took = post_done_cycle - post_start_cycle;
   figure({what, "_post_cycles"}, took);
   check(took + 4 * mb_tlm_pkg::MEM_GAP_CYCLES >= mem_model.run_ops() &&
-          took <= mem_model.run_ops() + 400, $sformatf(
+          took <= mem_model.run_ops() + mem_model.run_slack() + 400, $sformatf(
         "%s: POST took %0d cycles, %0d operations in the longest lane", what, took,
         mem_model.run_ops()));
   mem_model.stage(tlm, 32'(took));
@@ -452,8 +458,13 @@ endfunction
 // MEM STAGE ON CLEAN MEMORIES, WITH FUNCTIONAL TRAFFIC
 task automatic test_mem_post_pass();
   logic [31:0] data;
+  int unsigned updates;
+  int unsigned shifts;
   mem_begin();
+  mem_model.en = 1'b1;
   for (int m = 0; m < MB_NMEM; m++) mem_fill(m, {$urandom, $urandom});
+  updates = rep_updates;
+  shifts = rep_shifts;
 
   // traffic before, during and after the run on one memory per group
   for (int g = 0; g < MB_NGRP; g++) mem_fn_random(g * (MB_NMEM / MB_NGRP) + g % 4, 40);
@@ -467,6 +478,8 @@ task automatic test_mem_post_pass();
     end
   join
   mem_fn_drain(1_000, "traffic around the POST");
+  check_eq("one load of empty words: rep_upd_o pulses", rep_updates - updates, 1);
+  check_eq("one load of empty words: shifts", rep_shifts - shifts, 2 * 42 * MB_NMEM);
   figure("mem_fn_wait_max_cycles", mem_fn_wait_max);
   for (int m = 0; m < MB_NMEM; m++) begin
     mem_sb_settle(m);

@@ -480,6 +480,9 @@ task automatic test_post_full_mem();
   full_cell_requests++;
   clocks(300);
 
+  // the stage's own failure, so repair is off
+  wr(16'hA000, 32'h0);
+  full_model.repair_en = 1'b0;
   full_expect(1'b0, 1'b0, 1'b1);
   full_model.mem_stuck(memory, 'h155, 41, 1'b1);
   full_keyed("mem", spread);

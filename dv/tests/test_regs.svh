@@ -85,6 +85,7 @@ task automatic regs_unmapped(input string what);
   logic [31:0] data;
   logic err;
   for (int w = reg_map.first_unmapped; w < 16; w++) begin
+    if (reg_map.window_mapped(w)) continue;
     foreach (reg_map.regs[i]) begin
       logic [15:0] addr;
       if (reg_map.regs[i].writable == 0) continue;
@@ -118,8 +119,8 @@ task automatic test_regs_reset();
   end
   regs_read_all("written with the inverted reset values");
   warm_reset(6, 200);
-  foreach (reg_map.regs[i]) reg_value[i] = reg_map.regs[i].stale ? reg_value[i] :
-      reg_map.regs[i].reset;
+  foreach (reg_map.regs[i]) reg_value[i] = (reg_map.regs[i].stale || reg_map.regs[i].retained) ?
+      reg_value[i] : reg_map.regs[i].reset;
   regs_read_all("after a warm reset");
 
   check_flt("end of regs_reset");

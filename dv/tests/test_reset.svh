@@ -7,7 +7,7 @@ bit traffic_stop;
 localparam logic [31:0] WDOG_DEFAULT[MB_NUM_STAGES] = '{
     32'd32_768,
     32'd8_192,
-    32'd262_144,
+    32'd786_432,
     32'd2_097_152,
     32'd1_048_576
 };

@@ -120,6 +120,7 @@ task automatic test_flt_sources();
   power_on_reset();
   engines_setup();
   wr(FLT_MIN_ACT, SRC_MIN_ACT);
+  wr(16'hA000, 32'h0);  // the March's own sources, so repair is off
   ahb.fill(32'h0);
 
   // ACCESS: an unprivileged write, item the window
@@ -322,6 +323,7 @@ task automatic test_flt_sources_engines();
   power_on_reset();
   engines_setup();
   wr(FLT_MIN_ACT, SRC_MIN_ACT);
+  wr(16'hA000, 32'h0);  // the March's own sources, so repair is off
   if (mem_model == null) mem_model = new(BUILD);
   mem_model.config_defaults();
   mem_clear_faults();
