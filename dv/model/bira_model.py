@@ -73,11 +73,17 @@ def covers(rows, bits, cells):
 def solve(cells, row_slots=ALL_SLOTS, col_slots=ALL_SLOTS):
     """The repair with the fewest spares, or None if no choice covers the
     cells. A memory without failing cells needs an empty repair."""
+    repairs = solve_all(cells, row_slots, col_slots)
+    return repairs[0] if repairs else None
+
+
+def solve_all(cells, row_slots=ALL_SLOTS, col_slots=ALL_SLOTS):
+    """Every repair with the fewest spares, or an empty list."""
     masks = row_masks(cells)
     if not masks:
-        return Repair()
+        return [Repair()]
     failing_bits = sorted({b for m in masks.values() for b in range(WIDTH) if m >> b & 1})
-    best = None
+    best = []
 
     for ncols in range(slot_count(col_slots) + 1):
         for bits in itertools.combinations(failing_bits, ncols):
@@ -94,8 +100,10 @@ def solve(cells, row_slots=ALL_SLOTS, col_slots=ALL_SLOTS):
                     if not covers(rows, bits, cells):
                         continue
                     candidate = Repair(rows, bits)
-                    if best is None or candidate.spares < best.spares:
-                        best = candidate
+                    if not best or candidate.spares < best[0].spares:
+                        best = [candidate]
+                    elif candidate.spares == best[0].spares:
+                        best.append(candidate)
     return best
 
 
@@ -198,6 +206,11 @@ def self_test():
             value = word(repair, row_slots, col_slots)
             rows, bits = unpack(value)
             assert sorted(rows) == list(repair.rows) and sorted(bits) == list(repair.bits), name
+
+    # every minimal repair
+    repairs = solve_all({(0x000, 4), (0x100, 4), (0x100, 5)})
+    assert sorted((r.rows, r.bits) for r in repairs) == [((), (4, 5)), ((0, 32), ()), ((32,), (4,))]
+    assert solve_all(column_cells(1) | column_cells(2) | column_cells(3)) == []
 
     # slot order and field positions
     assert word(Repair((5,), (9,))) == 5 | 1 << 12 | 9 << 26 | 1 << 33
