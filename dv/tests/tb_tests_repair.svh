@@ -32,6 +32,7 @@ task automatic run_test_repair(input string name, output bit found);
     `TB_TEST(rep_random)
     `TB_TEST(rep_random_order)
     `TB_TEST(rep_random_subset)
+    `TB_TEST(rep_random_spares)
     `TB_TEST(rep_sram_model)
   join
 endtask

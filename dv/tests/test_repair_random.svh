@@ -22,11 +22,22 @@ typedef struct {
 
 typedef struct {
   int state;
-  int spares;  // -1 when unrepairable
+  int spares;   // -1 when no repair fits
   int cells;
+  int retired;  // slot retired by the retry: 0 and 1 rows, 2 and 3 columns, -1 none
 } rep_verdict_t;
 
-rep_region_t  rep_regions [$];
+typedef struct {
+  int mem;
+  bit column;
+  int slot;
+  int addr;  // word in the row for a spare row
+  int bit_index;
+  bit value;
+} rep_spare_cell_t;
+
+rep_region_t     rep_regions [$];
+rep_spare_cell_t rep_spare_cells[$];
 rep_verdict_t rep_verdicts[MB_NMEM];
 logic [ 2:0]  rep_result_status;
 logic [ 7:0]  rep_result_code;
@@ -42,7 +53,8 @@ task automatic rep_read_case(input string path);
   string line;
   string key;
   rep_regions.delete();
-  foreach (rep_verdicts[m]) rep_verdicts[m] = '{-1, -1, 0};
+  rep_spare_cells.delete();
+  foreach (rep_verdicts[m]) rep_verdicts[m] = '{-1, -1, 0, -1};
   build = -1;
   verdicts = 0;
   result_seen = 1'b0;
@@ -69,6 +81,7 @@ task automatic rep_read_case(input string path);
     end else if (key == "memory") begin
       int m;
       rep_verdict_t verdict;
+      verdict.retired = -1;
       fields = $sscanf(line, "%s %d %d %d %d", key, m, verdict.state, verdict.spares,
                        verdict.cells);
       check(fields == 5 && m < MB_NMEM, {"bad memory line: ", line});
@@ -76,6 +89,23 @@ task automatic rep_read_case(input string path);
         rep_verdicts[m] = verdict;
         verdicts++;
       end
+    end else if (key == "spare") begin
+      rep_spare_cell_t spare;
+      string kind;
+      int value;
+      fields = $sscanf(line, "%s %d %s %d %h %d %d", key, spare.mem, kind, spare.slot, spare.addr,
+                       spare.bit_index, value);
+      spare.column = kind == "col";
+      spare.value = value[0];
+      check(fields == 7 && spare.mem < MB_NMEM && (kind == "row" || kind == "col"), {
+            "bad spare line: ", line});
+      if (fields == 7 && spare.mem < MB_NMEM) rep_spare_cells.push_back(spare);
+    end else if (key == "retire") begin
+      int m;
+      int slot;
+      fields = $sscanf(line, "%s %d %d", key, m, slot);
+      check(fields == 3 && m < MB_NMEM, {"bad retire line: ", line});
+      if (fields == 3 && m < MB_NMEM) rep_verdicts[m].retired = slot;
     end else if (key == "result") begin
       int status;
       int code;
@@ -121,6 +151,15 @@ function automatic int rep_uncovered(input rep_region_t region, input logic [41:
     left += $countones(region.bits & ~columns);
   end
   return left;
+endfunction
+
+function automatic int rep_slot_enable(input int slot);
+  case (slot)
+    0: return MB_REP_ROW0 + MB_REP_ROW_W;
+    1: return MB_REP_ROW1 + MB_REP_ROW_W;
+    2: return MB_REP_COL0 + MB_REP_BIT_W;
+    default: return MB_REP_COL1 + MB_REP_BIT_W;
+  endcase
 endfunction
 
 // FUNCTIONAL CHECK OF A REPAIRED MEMORY
@@ -178,8 +217,18 @@ task automatic rep_case_begin(input string path);
     sram_stuck_region(rep_regions[i].mem, rep_regions[i].addr, rep_regions[i].mask,
                       rep_regions[i].bits, rep_regions[i].value);
   end
-  note($sformatf("%s: %0d fault regions, %0d memories to repair, %0d unrepairable", path,
-                 rep_regions.size(), repaired, unrepairable));
+  foreach (rep_spare_cells[i]) begin
+    if (rep_spare_cells[i].column) begin
+      sram_spare_col_stuck(rep_spare_cells[i].mem, rep_spare_cells[i].slot,
+                           rep_spare_cells[i].addr, rep_spare_cells[i].value);
+    end else begin
+      sram_spare_row_stuck(rep_spare_cells[i].mem, rep_spare_cells[i].slot,
+                           rep_spare_cells[i].addr, rep_spare_cells[i].bit_index,
+                           rep_spare_cells[i].value);
+    end
+  end
+  note($sformatf("%s: %0d fault regions, %0d faulty spare cells, %0d memories to repair, %0d unrepairable",
+                 path, rep_regions.size(), rep_spare_cells.size(), repaired, unrepairable));
 
   // interrupt on a repair in every other run
   rep_irq_en = 1'($urandom_range(1));
@@ -203,7 +252,11 @@ task automatic rep_flow(input string what, input logic [15:0] mem_en,
   longint unsigned from;
   int unsigned checker_updates;
   int repaired;
-  int unrepairable;
+  int unrepairable;  // memories that end in MB_REP_UNREP or MB_REP_SPARE
+  int spare_failed;
+  int retried;
+  int retried_took;
+  int loads;
   int checked;
   int bg;
 
@@ -216,20 +269,28 @@ task automatic rep_flow(input string what, input logic [15:0] mem_en,
   // expected result, from the result table
   repaired = 0;
   unrepairable = 0;
+  spare_failed = 0;
+  retried = 0;
+  retried_took = 0;
   status = MB_ST_PASS;
   code = MB_CODE_NONE;
   item = 8'd0;
   for (int m = MB_NMEM - 1; m >= 0; m--) begin
     if (!mem_en[m]) continue;
     if (rep_verdicts[m].state == MB_REP_REPAIRED) repaired++;
-    if (rep_verdicts[m].state == MB_REP_UNREP) begin
+    if (rep_verdicts[m].state == MB_REP_SPARE) spare_failed++;
+    if (rep_verdicts[m].retired >= 0) begin
+      retried++;
+      if (rep_verdicts[m].state inside {MB_REP_REPAIRED, MB_REP_SPARE}) retried_took++;
+    end
+    if (rep_verdicts[m].state inside {MB_REP_UNREP, MB_REP_SPARE}) begin
       unrepairable++;
       item = 8'(m);
+      code = (rep_verdicts[m].state == MB_REP_UNREP) ? MB_CODE_MEM_UNREP : MB_CODE_MEM_SPARE;
     end
   end
   if (unrepairable != 0) begin
     status = MB_ST_FAIL;
-    code = MB_CODE_MEM_UNREP;
   end else if (repaired != 0) begin
     code = MB_CODE_MEM_REPAIRED;
     item = 8'(repaired);
@@ -266,13 +327,21 @@ task automatic rep_flow(input string what, input logic [15:0] mem_en,
   check_eq({what, ": SW_FAIL"}, data[ST_SW_FAIL], status != MB_ST_PASS);
   rd_check(MBI_RESULT, {9'd0, status, MB_UNIT_MBIST, code, item}, '1, {what, ": RESULT"});
   rd(W10_STATUS, data);
-  check_eq({what, ": window 10 STATUS.REPAIRED"}, data[W10_ST_REPAIRED], repaired != 0);
+  // A flow whose only repair failed again is left open.
+  if (repaired != 0 || spare_failed == 0) begin
+    check_eq({what, ": window 10 STATUS.REPAIRED"}, data[W10_ST_REPAIRED], repaired != 0);
+  end
   check_eq({what, ": window 10 STATUS.CHAIN_FAULT"}, data[W10_ST_CHAIN_FAULT], 1'b0);
   check_eq({what, ": window 10 STATUS.BUSY"}, data[W10_ST_BUSY], 1'b0);
 
-  // one load before the March, one more when a memory took spares
-  check_eq({what, ": repair updates"}, rep_updates, repaired != 0 ? 2 : 1);
-  check_eq({what, ": repair shifts"}, rep_shifts, (repaired != 0 ? 4 : 2) * 42 * MB_NMEM);
+  // One load before the March and one more when a memory took spares. A
+  // retry loads twice more, but the second of these may be left out when
+  // no retried memory took spares again.
+  loads = (repaired != 0 || retried != 0) ? 2 : 1;
+  if (retried != 0) loads = 4;
+  if (retried != 0 && retried_took == 0 && rep_updates == 3) loads = 3;
+  check_eq({what, ": repair updates"}, rep_updates, loads);
+  check_eq({what, ": repair shifts"}, rep_shifts, loads * 2 * 42 * MB_NMEM);
 
   // solution file against the brute-force verdicts
   rd(W10_STATE, data);
@@ -294,14 +363,23 @@ task automatic rep_flow(input string what, input logic [15:0] mem_en,
       if (rep_verdicts[m].state == MB_REP_REPAIRED) begin
         check_eq({name, ": spares used"}, rep_spares_of(rep_file_words[m]),
                  rep_verdicts[m].spares);
-      end else begin
+        if (rep_verdicts[m].retired >= 0) begin
+          check_eq({name, ": retired slot in use"}, rep_file_words[m][rep_slot_enable(
+                   rep_verdicts[m].retired)], 1'b0);
+        end
+      end else if (rep_verdicts[m].state != MB_REP_SPARE) begin
         check_eq({name, ": ROWS of an entry without repair"}, rows, 0);
         check_eq({name, ": COLS of an entry without repair"}, cols, 0);
       end
     end
-    check(sram_rep_word(m) === rep_file_words[m], $sformatf(
-          "%s: macro repair word %h, solution file %h", name, sram_rep_word(m),
-          rep_file_words[m]));
+
+    // The entry of a memory whose spare failed again need not be the word
+    // its macro holds.
+    if (rep_file_states[m] != MB_REP_SPARE) begin
+      check(sram_rep_word(m) === rep_file_words[m], $sformatf(
+            "%s: macro repair word %h, solution file %h", name, sram_rep_word(m),
+            rep_file_words[m]));
+    end
   end
 
   // every injected cell of a repaired memory is replaced
@@ -332,13 +410,17 @@ task automatic rep_flow(input string what, input logic [15:0] mem_en,
     end
   end else begin
     logic [31:0] first;
+    logic [7:0] first_code;
     check(err_n === 1'b0, {what, ": err_n_o high after a run with an unrepairable memory"});
     check_eq({what, ": flt STATUS.MEM"}, data[MB_SRC_MEM], 1'b1);
     rd(FLT_COUNT0 + 16'(4 * (MB_SRC_MEM / 4)), data);
     check_eq({what, ": MEM events"}, data[8*(MB_SRC_MEM%4)+:8], unrepairable);
     rd(FLT_FIRST, first);
-    check(first[31] && first[3:0] == 4'(MB_SRC_MEM) && first[15:8] == MB_CODE_MEM_UNREP &&
-          rep_verdicts[first[23:16]].state == MB_REP_UNREP && mem_en[first[23:16]], $sformatf(
+    first_code = (rep_verdicts[first[23:16]].state == MB_REP_SPARE) ? MB_CODE_MEM_SPARE :
+        MB_CODE_MEM_UNREP;
+    check(first[31] && first[3:0] == 4'(MB_SRC_MEM) && first[15:8] == first_code &&
+          rep_verdicts[first[23:16]].state inside {MB_REP_UNREP, MB_REP_SPARE} &&
+          mem_en[first[23:16]], $sformatf(
           "%s: flt FIRST %h is not the event of an unrepairable memory", what, first));
   end
 
@@ -381,6 +463,14 @@ task automatic test_rep_random_order();
   bg = 1 + $urandom_range(2);
   rep_case_begin(rep_case_path());
   rep_flow("rep_random_order", 16'((1 << MB_NMEM) - 1), 32'h50 | 32'(bg << 2) | 32'h2);
+endtask
+
+// rep_random_spares: maps whose memories have faulty spare rows or columns,
+// so that the rerun fails, a slot is retired and the retry ends repaired,
+// unrepairable or with a faulty spare
+task automatic test_rep_random_spares();
+  rep_case_begin(rep_case_path());
+  rep_flow("rep_random_spares", 16'((1 << MB_NMEM) - 1));
 endtask
 
 // rep_random_subset: a second flow on some memories, faults kept. The
