@@ -934,6 +934,15 @@ addresses, and mixes single cells, full rows and columns, words with
 three to eight failing bits, two cells of one row or one column and
 cells of adjacent addresses.
 
+Four more files per build (``spares_*.txt``) add stuck-at cells to spare
+rows or columns: in one row slot, one column slot or both row slots. A
+faulty spare row has three failing bits in its first word, more than the
+spare columns can hide, and a faulty spare column fails in three rows
+without array fails, so the retry always retires the faulty slot itself.
+The generator keeps only maps whose minimal repairs all agree on which
+faulty slot they take, and gives the retired slot and the memory's final
+state (repaired, unrepairable, or a faulty spare again).
+
 .. list-table::
    :header-rows: 1
    :widths: 18 52 30
@@ -961,6 +970,13 @@ cells of adjacent addresses.
        solid, so the analyzers take the fails in another order. Both
        builds
      - Memory repair: Analysis; Memory test, Addressing and backgrounds
+   * - ``rep_random_spares``
+     - The checks of ``rep_random`` on the files with faulty spares. A
+       retried memory ends in the state of the file without the retired
+       slot in its word, a memory whose second rerun fails ends in
+       ``MB_REP_SPARE`` with ``MB_CODE_MEM_SPARE``, and a retry adds two
+       loads. Both builds, four files each
+     - Memory repair: Flow of a destructive run, Solution file
    * - ``rep_random_subset``
      - A full flow, then a second one on random memories with the faults
        left in place. The tested memories are analyzed afresh from the
@@ -974,11 +990,15 @@ cells of adjacent addresses.
        faults again once the repair is removed. Both builds
      - Testbench
 
-Two rules are read as follows. A spare column replaces its bit also in a
-word that a spare row serves, which only matters for faults in spare
-cells. An unrepairable memory left out of a later run is not counted in
-that run's result, so ``rep_random_subset`` always tests such memories
-again.
+The macro model lets a spare column replace its bit also in a word that
+a spare row serves. The specification leaves this open, and the fault
+maps avoid depending on it. It also leaves open whether an unrepairable
+memory left out of a later run counts in that run's result,
+whether ``STATUS.REPAIRED`` is set when the only repair of a flow failed
+its retry, what a ``MB_REP_SPARE`` entry's word holds, and whether a retry
+whose memories took no spares loads the file a second time. The tests
+accept either answer in those cases, and ``rep_random_subset`` always
+tests unrepairable memories again.
 
 Cover points
 ------------
