@@ -18,7 +18,18 @@ module mb_mbist_chk #(
     input logic [  NGRP-1:0] evt_valid,
     input logic [NGRP*4-1:0] evt_mem,
     input logic [       4:0] log_count,
-    input logic [  NMEM-1:0] ram_cs
+    input logic [  NMEM-1:0] ram_cs,
+    input logic [  NMEM-1:0] fn_ready,
+    input logic [  NMEM-1:0] mem_en,
+    input logic              flow_busy,
+    input logic              flow_lane_start,
+    input logic [  NMEM-1:0] flow_mask,
+    input logic [  NGRP-1:0] lane_fin,
+    input logic              hold,
+    input logic              load,
+    input logic              load_busy,
+    input logic              load_done,
+    input logic              sol_wr
 );
 
   localparam int MPG = NMEM / NGRP;
@@ -92,6 +103,30 @@ module mb_mbist_chk #(
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) !busy |-> own == '0);
 
+  // REPAIR FLOW
+  a_flow_in_run :
+  assert property (@(posedge clk) disable iff (!rst_n) flow_busy |-> busy);
+
+  a_pass_in_mem_en :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    flow_lane_start |-> ((flow_mask & ~mem_en) == '0 && lane_fin == '1));
+
+  a_load_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) load |-> !load_busy);
+
+  // The loader reads the file twice and compares, so the file must hold still.
+  a_no_write_in_load :
+  assert property (@(posedge clk) disable iff (!rst_n) (load || load_busy) |-> !sol_wr);
+
+  a_load_ends :
+  assert property (@(posedge clk) disable iff (!rst_n) load |-> ##[1:$] load_done);
+
+  a_ready_held :
+  assert property (@(posedge clk) disable iff (!rst_n) (hold || load_busy) |=> fn_ready == '0);
+
+  a_ready_before_load :
+  assert property (@(posedge clk) disable iff (!rst_n) load |-> hold && $past(hold));
+
   // COVERAGE
   c_abort_run :
   cover property (@(posedge clk) disable iff (!rst_n) busy && abort ##1 busy);
@@ -99,26 +134,40 @@ module mb_mbist_chk #(
   c_full_log :
   cover property (@(posedge clk) disable iff (!rst_n) log_count == 5'd16);
 
+  c_load_abort :
+  cover property (@(posedge clk) disable iff (!rst_n) load_busy && abort);
+
 endmodule
 
 bind mb_mbist mb_mbist_chk #(
     .NMEM(NMEM),
     .NGRP(NGRP)
 ) u_mb_mbist_chk (
-    .clk       (clk),
-    .rst_n     (rst_clk_n),
-    .start     (start_i),
-    .abort     (abort_i),
-    .busy      (busy_o),
-    .done      (done_o),
-    .result    (result_o),
-    .own       (u_dispatch.lane_own),
-    .weight    (weight),
-    .budget    (budget),
-    .held_sum  (u_dispatch.u_pwr.sum_q),
-    .fail_valid(col_fail),
-    .evt_valid (ge_valid),
-    .evt_mem   (ge_mem),
-    .log_count (log_count),
-    .ram_cs    (ram_cs_o)
+    .clk            (clk),
+    .rst_n          (rst_clk_n),
+    .start          (start_i),
+    .abort          (abort_i),
+    .busy           (busy_o),
+    .done           (done_o),
+    .result         (result_o),
+    .own            (u_dispatch.lane_own),
+    .weight         (weight),
+    .budget         (budget),
+    .held_sum       (u_dispatch.u_pwr.sum_q),
+    .fail_valid     (col_fail),
+    .evt_valid      (ge_valid),
+    .evt_mem        (ge_mem),
+    .log_count      (log_count),
+    .ram_cs         (ram_cs_o),
+    .fn_ready       (fn_ready_o),
+    .mem_en         (mem_en),
+    .flow_busy      (flow_busy),
+    .flow_lane_start(flow_lane_start),
+    .flow_mask      (flow_mask),
+    .lane_fin       (lane_fin),
+    .hold           (flow_hold),
+    .load           (load),
+    .load_busy      (load_busy),
+    .load_done      (load_done),
+    .sol_wr         (sol_wr)
 );

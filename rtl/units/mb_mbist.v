@@ -331,7 +331,6 @@ module mb_mbist #(
           end else if (rep_run) begin
             state_q      <= ST_FLOW;
             flow_start_q <= 1'b1;
-            launched_q   <= 1'b1;
           end else begin
             state_q      <= ST_LAUNCH;
             lane_start_q <= 1'b1;
