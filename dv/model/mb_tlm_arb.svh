@@ -44,6 +44,7 @@ class mb_tlm_arb;
       end
       MB_TGT_LBIST: return software(MB_ENG_LBIST, 1'b1);
       MB_TGT_MBIST: return software(MB_ENG_MBIST, 1'b1);
+      MB_TGT_REPLOAD: return software(MB_ENG_MBIST, 1'b1);
       MB_TGT_IMG: return software(MB_ENG_CRC, 1'b0);
       MB_TGT_SCHED: begin
         if (build != 0) return ARB_IGNORED;

@@ -1,7 +1,7 @@
 // OWNERS AND REFUSALS OF THE RUN ARBITER
 mb_tlm_pkg::mb_tlm_arb arb;
 
-localparam logic [3:0] OWN_IGNORED_TARGETS[3] = '{4'd5, 4'd9, 4'd15};
+localparam logic [3:0] OWN_IGNORED_TARGETS[3] = '{4'd6, 4'd9, 4'd15};
 
 task automatic owner_check(input string what);
   rd_check(SEQ_OWNER, arb.owner_word(), 32'h0000_03FF, {what, ": OWNER"});

@@ -277,6 +277,7 @@ task automatic test_regs_ro_results();
   regs_setup();
   engines_setup();
   wr(FLT_MIN_ACT, 32'd16);
+  wr(16'hA000, 32'h0);  // the March run below skips its only memory, with no load
 
   // a passing image run
   ahb.poke(32'h1000, 32'h0);
