@@ -473,6 +473,147 @@ task automatic test_rep_random_spares();
   rep_flow("rep_random_spares", 16'((1 << MB_NMEM) - 1));
 endtask
 
+// STUCK LINK OF THE REPAIR CHAIN
+// Every bit of the second pass leaves the chain through the stuck link, so
+// the first mismatch is the first bit sent that differs from the stuck
+// value, and its memory is the highest one whose word holds such a bit.
+function automatic int rep_chain_item(input bit value, input logic [41:0] words[MB_NMEM]);
+  for (int m = MB_NMEM - 1; m >= 0; m--) if (words[m] !== {42{value}}) return m;
+  return -1;
+endfunction
+
+// rep_wait_run(what): a started software run to SW_DONE
+task automatic rep_wait_run(input string what);
+  logic [31:0] data;
+  longint unsigned from;
+  from = cycle;
+  do begin
+    clocks(MEM_POLL_CYCLES);
+    rd(REG_STATUS, data);
+  end while (data[ST_SW_DONE] !== 1'b1 && cycle - from < REP_RANDOM_LIMIT);
+  check(data[ST_SW_DONE] === 1'b1, {what, ": the run did not end"});
+  figure({what, "_cycles"}, cycle - from);
+  clocks(8);
+endtask
+
+task automatic rep_start(input logic [3:0] target);
+  rep_count_clear();
+  wr(REG_STATUS, 32'h0000_00FF);
+  wr(W10_STATUS, 32'h0000_0007);
+  wr(FLT_STATUS, 32'h0000_FFFF);
+  wr(FLT_FIRST, 32'h8000_0000);
+  run_key(target);
+endtask
+
+// rep_check_chain_fault(what, item, macros): the result of a run cut by
+// the chain and the macros' words, which the failed load must not change
+task automatic rep_check_chain_fault(input string what, input int item,
+                                     input logic [41:0] macros[MB_NMEM], input int updates = 0);
+  logic [31:0] data;
+  rd_check(MBI_RESULT, {9'd0, MB_ST_FAIL, MB_UNIT_MBIST, MB_CODE_MEM_CHAIN, 8'(item)}, '1, {
+           what, ": RESULT"});
+  rd(REG_STATUS, data);
+  check_eq({what, ": SW_FAIL"}, data[ST_SW_FAIL], 1'b1);
+  rd(W10_STATUS, data);
+  check_eq({what, ": STATUS.CHAIN_FAULT"}, data[W10_ST_CHAIN_FAULT], 1'b1);
+  check_eq({what, ": STATUS.BUSY"}, data[W10_ST_BUSY], 1'b0);
+  check_eq({what, ": updates"}, rep_updates, updates);
+  for (int m = 0; m < MB_NMEM; m++) begin
+    check(sram_rep_word(m) === macros[m], $sformatf("%s: memory %0d holds %h, kept %h", what, m,
+                                                     sram_rep_word(m), macros[m]));
+  end
+  rd_check(FLT_FIRST, {1'b1, 7'd0, 8'(item), MB_CODE_MEM_CHAIN, 4'd0, 4'(MB_SRC_MEM)}, '1, {
+           what, ": flt FIRST"});
+  check(err_n === 1'b0, {what, ": err_n_o high after a chain fault"});
+endtask
+
+// rep_random_link: after a flow that repairs its memories, one random link
+// of the chain is held at 0 or 1. A repair-load run and a software MBIST
+// must end in a chain fault, with the item the load's first mismatch gives
+// and every macro keeping the repair of its last complete load. Once the
+// link is released a repair-load run restores the file to the macros.
+task automatic test_rep_random_link();
+  logic [41:0] macros[MB_NMEM];
+  logic [41:0] file[MB_NMEM];
+  logic [31:0] data;
+  logic [31:0] rows;
+  logic [31:0] cols;
+  int link;
+  bit value;
+  int item;
+  int repaired;
+  string what;
+
+  rep_case_begin(rep_case_path());
+  rep_flow("rep_link_flow", 16'((1 << MB_NMEM) - 1));
+  for (int m = 0; m < MB_NMEM; m++) macros[m] = sram_rep_word(m);
+  link = $urandom_range(MB_NMEM) - 1;
+  value = 1'($urandom_range(1));
+  note($sformatf("link after memory %0d held at %0b", link, value));
+  rep_link_stuck(link, value);
+
+  // repair-load run of the file as it stands
+  what = "rep_link_load";
+  item = rep_chain_item(value, rep_file_words);
+  check(item >= 0, {what, ": no bit of the file differs from the stuck value"});
+  rep_start(MB_TGT_REPLOAD);
+  rep_wait_run(what);
+  rep_check_chain_fault(what, item, macros);
+
+  // Software MBIST. A link at 1 breaks the first load, of empty words. A
+  // link at 0 lets that load through and breaks the load of the solutions.
+  what = "rep_link_mbist";
+  repaired = 0;
+  foreach (rep_verdicts[m]) if (rep_verdicts[m].state == MB_REP_REPAIRED) repaired++;
+  if (!value) check(repaired != 0, {what, ": the case repairs nothing, so no load can fail"});
+  rep_start(MB_TGT_MBIST);
+  rep_wait_run(what);
+  if (value) begin
+    for (int m = 0; m < MB_NMEM; m++) file[m] = '0;
+    rep_check_chain_fault(what, MB_NMEM - 1, macros);
+  end else begin
+    for (int m = 0; m < MB_NMEM; m++) begin
+      macros[m] = '0;
+      file[m] = '0;
+      if (rep_verdicts[m].state == MB_REP_REPAIRED) file[m] = rep_file_words[m];
+    end
+    rep_check_chain_fault(what, rep_chain_item(1'b0, file), macros, 1);
+  end
+
+  // the file: entries emptied by the first load, and solutions written
+  // by the March when that load went through
+  rd(W10_STATE, data);
+  for (int m = 0; m < MB_NMEM; m++) begin
+    rd(W10_ROWS0 + 16'(8 * m), rows);
+    rd(W10_ROWS0 + 16'(8 * m + 4), cols);
+    if (value) begin
+      check_eq($sformatf("%s: memory %0d STATE", what, m), data[2*m+:2], MB_REP_NONE);
+      check(rep_word_of(rows, cols) === '0, $sformatf("%s: memory %0d word not emptied", what, m));
+    end else begin
+      check_eq($sformatf("%s: memory %0d STATE", what, m), data[2*m+:2], rep_verdicts[m].state);
+      check_eq($sformatf("%s: memory %0d spares", what, m), rep_spares_of(rep_word_of(rows, cols)),
+               rep_verdicts[m].state == MB_REP_REPAIRED ? rep_verdicts[m].spares : 0);
+    end
+    file[m] = rep_word_of(rows, cols);
+  end
+
+  // released: a repair-load run brings the file to the macros
+  what = "rep_link_released";
+  rep_link_release();
+  rep_start(MB_TGT_REPLOAD);
+  rep_wait_run(what);
+  rd_check(MBI_RESULT, {9'd0, MB_ST_PASS, MB_UNIT_MBIST, MB_CODE_NONE, 8'd0}, '1, {what,
+                                                                                   ": RESULT"});
+  check_eq({what, ": updates"}, rep_updates, 1);
+  for (int m = 0; m < MB_NMEM; m++) begin
+    check(sram_rep_word(m) === file[m], $sformatf("%s: memory %0d holds %h, file %h", what, m,
+                                                   sram_rep_word(m), file[m]));
+  end
+`ifndef MB_TB_GATE
+  check_eq({what, ": chain checker violations"}, dut.u_tb_rep_chain_chk.violations, 0);
+`endif
+endtask
+
 // rep_random_subset: a second flow on some memories, faults kept. The
 // tested ones are analyzed afresh on the raw array, the others keep their
 // entries and repairs. Unrepairable memories are always tested again, so
