@@ -977,6 +977,18 @@ state (repaired, unrepairable, or a faulty spare again).
        ``MB_REP_SPARE`` with ``MB_CODE_MEM_SPARE``, and a retry adds two
        loads. Both builds, four files each
      - Memory repair: Flow of a destructive run, Solution file
+   * - ``rep_random_link``
+     - After a flow that repairs its memories, one random link of the
+       chain (``rep_sdo_o`` to memory 0, between two memories, or the last
+       memory to ``rep_sdi_i``) is held at 0 or 1. A repair-load run and a
+       software MBIST end with ``MB_CODE_MEM_CHAIN``, the item of the
+       first mismatching bit, ``STATUS.CHAIN_FAULT`` and no update, and
+       every macro keeps the repair of its last complete load. A link at 1
+       stops the MBIST at its first load with the entries emptied, and a
+       link at 0 passes that load and stops the one after the March.
+       Released, a repair-load run brings the file to the macros. Both
+       builds
+     - Memory repair: Repair word and chain, Repair-load run
    * - ``rep_random_subset``
      - A full flow, then a second one on random memories with the faults
        left in place. The tested memories are analyzed afresh from the
