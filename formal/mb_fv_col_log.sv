@@ -77,6 +77,7 @@ module mb_fv_col_log;
       .clk        (clk),
       .rst_n      (rst_n),
       .clr_i      (clr),
+      .quiet_i    (1'b0),
       .evt_valid_i(free_valid),
       .evt_mem_i  ({free_entry[3*ENTRY_W+ENTRY_W-MEM_W+:MEM_W], free_entry[2*ENTRY_W+ENTRY_W-MEM_W+:MEM_W],
                     free_entry[1*ENTRY_W+ENTRY_W-MEM_W+:MEM_W], free_entry[ENTRY_W-MEM_W+:MEM_W]}),
