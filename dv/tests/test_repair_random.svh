@@ -166,10 +166,8 @@ endfunction
 // Every faulty address first reads the background that March C- leaves
 // (unless the memory was left alone since the last check), and then takes
 // random data and gives it back.
-task automatic rep_functional_check(input int m, input string what, input int bg = 0,
-                                    input bit fresh = 1'b1);
-  int addrs[$];
-  mem_sb_forget(m);
+function automatic void rep_fault_addresses(input int m, ref int addrs[$]);
+  addrs.delete();
   foreach (rep_regions[i]) begin
     if (rep_regions[i].mem != m) continue;
     if (rep_regions[i].mask == 12'hFFF) begin
@@ -182,6 +180,13 @@ task automatic rep_functional_check(input int m, input string what, input int bg
       for (int w = 0; w < 8; w++) addrs.push_back(rep_regions[i].addr | w);
     end
   end
+endfunction
+
+task automatic rep_functional_check(input int m, input string what, input int bg = 0,
+                                    input bit fresh = 1'b1);
+  int addrs[$];
+  mem_sb_forget(m);
+  rep_fault_addresses(m, addrs);
   if (fresh) begin
     foreach (addrs[i]) begin
       mem_sb_set(m, addrs[i], mb_tlm_pkg::mem_background(bg, addrs[i]));
@@ -450,10 +455,32 @@ function automatic string rep_case_path();
 endfunction
 
 // TESTS
-// rep_random: every memory, the reset configuration
+// rep_random: every memory, the reset configuration. In the large build a
+// software transparent run then tests the lowest repaired memory whole,
+// through its repair and without a load, and the words written by the
+// functional check must read back unchanged.
 task automatic test_rep_random();
+  int addrs[$];
+  int m;
   rep_case_begin(rep_case_path());
   rep_flow("rep_random", 16'((1 << MB_NMEM) - 1));
+  if (BUILD == 1) return;
+  m = -1;
+  for (int k = MB_NMEM - 1; k >= 0; k--) if (rep_file_states[k] == MB_REP_REPAIRED) m = k;
+  if (m < 0) return;
+  wr(MBI_TR_MEM, m);
+  wr(MBI_TR_ADDR, 0);
+  wr(MBI_TR_WORDS, 4096);
+  rep_start(MB_TGT_MBIST, 6'b000001);
+  rep_wait_run("rep_transparent");
+  rd_check(MBI_RESULT, {9'd0, MB_ST_PASS, MB_UNIT_MBIST, MB_CODE_NONE, 8'd0}, '1,
+           "transparent run of a repaired memory: RESULT");
+  rd_check(MBI_TR_NEXT, 0, '1, "transparent run of a repaired memory: TR_NEXT");
+  check_eq("transparent run of a repaired memory: updates", rep_updates, 0);
+  check(sram_rep_word(m) === rep_file_words[m], "transparent run changed the macro's repair");
+  rep_fault_addresses(m, addrs);
+  foreach (addrs[i]) mem_fn_push(m, 1'b0, addrs[i]);
+  mem_fn_drain(20 * addrs.size() + 200, "reads after the transparent run");
 endtask
 
 // rep_random_order: the same maps with the row field stepping fastest and
@@ -496,13 +523,13 @@ task automatic rep_wait_run(input string what);
   clocks(8);
 endtask
 
-task automatic rep_start(input logic [3:0] target);
+task automatic rep_start(input logic [3:0] target, input logic [5:0] mode = '0);
   rep_count_clear();
   wr(REG_STATUS, 32'h0000_00FF);
   wr(W10_STATUS, 32'h0000_0007);
   wr(FLT_STATUS, 32'h0000_FFFF);
   wr(FLT_FIRST, 32'h8000_0000);
-  run_key(target);
+  run_key(target, MB_KEY_START, mode);
 endtask
 
 // rep_check_chain_fault(what, item, macros): the result of a run cut by
