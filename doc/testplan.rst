@@ -962,7 +962,9 @@ state (repaired, unrepairable, or a faulty spare again).
        shifts each, ``err_n_o`` high when every memory was repaired, and
        the ``MB_SRC_MEM`` events and ``FIRST`` of unrepairable ones.
        Functional reads and writes at every faulty address of each
-       repaired memory. Both builds, eight files each
+       repaired memory. In the large build a software transparent run of
+       the whole lowest repaired memory then passes with no load and
+       keeps its words. Both builds, eight files each
      - Memory repair: Repair word and chain, Analysis, Solution file,
        Flow of a destructive run, Window 10 registers
    * - ``rep_random_order``
