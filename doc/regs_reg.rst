@@ -375,7 +375,9 @@ state in the cycle of the read access.
 
 ``IRQ_EN`` has one enable per event bit at the same position. mb_reg
 passes the OR of the enabled event bits to mb_flt, which ORs it into
-``irq_o``.
+``irq_o``. The repair interrupt of window 10 (``STATUS.REPAIRED`` with
+``CTRL.IRQ_EN``) joins this OR in mb_top, so it reaches ``irq_o``
+through the same flop.
 
 Result bank
 ~~~~~~~~~~~
