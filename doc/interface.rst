@@ -48,8 +48,8 @@ it.
 
 Memories are 4,096 words of 64 bits (``MEM_AW=12``, ``MEM_DW=64``) with
 three column address bits. The collar accepts up to 72 bits. Every macro
-has two spare rows and two spare columns, which are set through one
-serial repair chain through all macros.
+has two spare rows and two spare columns, set by a serial repair chain
+that links all macros.
 
 Clocks and resets
 -----------------
