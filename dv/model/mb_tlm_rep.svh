@@ -712,13 +712,17 @@ class mb_tlm_rep extends mb_tlm_mem;
     flow_low = now;
     flow_high += now;
     finish_log();
+    // after a flow, FAIL_MAP holds the memories left unrepaired
+    fail_map = '0;
     repaired_count = 0;
     for (int m = 0; m < nmem; m++) begin
       if (!under[m]) continue;
       outcome[m] = file_state[m];
       if (file_state[m] == MB_REP_REPAIRED) repaired_count++;
+      if (file_state[m] == MB_REP_UNREP || file_state[m] == MB_REP_SPARE) fail_map[m] = 1'b1;
     end
-    rep_events.sort(x) with ({x.when, x.item});
+    // the chain fault first, then the memories in memory order
+    rep_events.sort(x) with ({x.code != MB_CODE_MEM_CHAIN, x.item});
     status = MB_ST_PASS;
     code   = MB_CODE_NONE;
     item   = 8'd0;

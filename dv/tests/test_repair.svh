@@ -176,10 +176,10 @@ task automatic rep_check(input string what);
   rd_check(REP_CTRL, mem_model.ctrl_reg(), '1, {what, ": rep CTRL"});
   rep_check_macros(what);
   check_eq({what, ": rep_upd_o pulses"}, rep_updates - rep_updates_base, mem_model.updates);
-  // The loader may shift a cycle or two past the mismatch it stops on.
+  // The loader may shift once more after the mismatch it stops on.
   if (mem_model.chain_fault)
     check(rep_shifts - rep_shifts_base >= mem_model.shift_count &&
-            rep_shifts - rep_shifts_base <= mem_model.shift_count + 2, $sformatf(
+            rep_shifts - rep_shifts_base <= mem_model.shift_count + 1, $sformatf(
           "%s: %0d rep_shift_o cycles, the chain fault needs %0d", what,
           rep_shifts - rep_shifts_base, mem_model.shift_count));
   else
