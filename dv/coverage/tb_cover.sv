@@ -20,7 +20,15 @@ module tb_cover (
     input logic        pend_valid,
     input logic        first_set,
     input logic [ 2:0] first_stage,
-    input logic        strap_grant
+    input logic        strap_grant,
+    input logic        penable,
+    input logic        pready,
+    input logic [31:0] pwdata,
+    input logic [31:0] prdata,
+    input logic        post_done,
+    input logic        rep_shift,
+    input logic        rep_upd,
+    input logic        ram_access
 );
 
   `include "mb_defs.vh"
@@ -170,6 +178,125 @@ module tb_cover (
 
   cg_strap_post strap_cover = new;
 
+  // MEMORY REPAIR FLOW
+  // Steps are told apart by the loads of a run: a run starts at a POST
+  // (post_done_o falls) or a March or repair-load key, and its loads are
+  // counted from there. March accesses after load n belong to the step
+  // that load opens. Outcomes come from software's reads of window 10
+  // and of the March result.
+  localparam logic [15:0] ADDR_RUN_CTRL = 16'h0004;
+  localparam logic [15:0] ADDR_MBI_RESULT = 16'h5008;
+  localparam logic [15:0] ADDR_REP_STATUS = 16'hA004;
+  localparam logic [15:0] ADDR_REP_STATE = 16'hA008;
+
+  typedef enum int {
+    STEP_EMPTY_LOAD,
+    STEP_ANALYSIS,
+    STEP_LOAD,
+    STEP_RERUN,
+    STEP_RETRY,
+    STEP_SPARE_FAILED,
+    STEP_CHAIN_FAULT,
+    STEP_REPAIR_LOAD
+  } rep_step_t;
+
+  rep_step_t rep_step;
+  logic [1:0] rep_outcome;
+  int        rep_loads;  // loads completed in the current run
+  bit        rep_load_run;  // the current run is a repair-load run
+  bit        rep_counted;  // the March step after the latest load is counted
+  bit        rep_shifting;
+  logic      post_done_seen;
+
+  covergroup cg_rep_step;
+    cp_step: coverpoint rep_step {
+      bins empty_load = {STEP_EMPTY_LOAD};
+      bins analysis = {STEP_ANALYSIS};
+      bins load = {STEP_LOAD};
+      bins rerun = {STEP_RERUN};
+      bins retry = {STEP_RETRY};
+      bins spare_failed = {STEP_SPARE_FAILED};
+      bins chain_fault = {STEP_CHAIN_FAULT};
+      bins repair_load_run = {STEP_REPAIR_LOAD};
+    }
+  endgroup
+
+  covergroup cg_rep_outcome;
+    cp_outcome: coverpoint rep_outcome {
+      bins none = {MB_REP_NONE};
+      bins repaired = {MB_REP_REPAIRED};
+      bins unrepairable = {MB_REP_UNREP};
+      bins spare_failed = {MB_REP_SPARE};
+    }
+  endgroup
+
+  cg_rep_step    rep_step_cover = new;
+  cg_rep_outcome rep_outcome_cover = new;
+
+  task automatic rep_sample_step(input rep_step_t step);
+    rep_step = step;
+    rep_step_cover.sample();
+  endtask
+
+  always @(posedge clk or negedge rst_ret_n) begin
+    if (!rst_ret_n) begin
+      rep_loads <= 0;
+      rep_load_run <= 1'b0;
+      rep_counted <= 1'b1;
+      rep_shifting <= 1'b0;
+      post_done_seen <= 1'b0;
+    end else begin
+      post_done_seen <= post_done;
+
+      // a new run
+      if (post_done_seen === 1'b1 && post_done === 1'b0) begin
+        rep_loads <= 0;
+        rep_load_run <= 1'b0;
+        rep_counted <= 1'b1;
+      end
+      if (psel === 1'b1 && penable === 1'b1 && pready === 1'b1 && pwrite === 1'b1 &&
+          paddr == ADDR_RUN_CTRL && pwdata[3:0] == MB_KEY_START &&
+          (pwdata[7:4] == MB_TGT_MBIST || pwdata[7:4] == MB_TGT_REPLOAD)) begin
+        rep_loads <= 0;
+        rep_load_run <= pwdata[7:4] == MB_TGT_REPLOAD;
+        rep_counted <= 1'b1;
+      end
+
+      // loads
+      rep_shifting <= rep_shift === 1'b1;
+      if (rep_upd === 1'b1) begin
+        rep_loads <= rep_loads + 1;
+        rep_counted <= 1'b0;
+        if (rep_load_run) rep_sample_step(STEP_REPAIR_LOAD);
+        else if (rep_loads == 0) rep_sample_step(STEP_EMPTY_LOAD);
+        else if (rep_loads == 1) rep_sample_step(STEP_LOAD);
+      end
+      if (rep_shift === 1'b1 && !rep_shifting && rep_loads == 2 && !rep_load_run)
+        rep_sample_step(STEP_RETRY);
+
+      // March steps
+      if (ram_access === 1'b1 && !rep_counted && !rep_load_run && rep_shift !== 1'b1) begin
+        rep_counted <= 1'b1;
+        if (rep_loads == 1) rep_sample_step(STEP_ANALYSIS);
+        else if (rep_loads == 2) rep_sample_step(STEP_RERUN);
+      end
+
+      // outcomes read by software
+      if (psel === 1'b1 && penable === 1'b1 && pready === 1'b1 && pwrite === 1'b0) begin
+        if (paddr == ADDR_REP_STATE) begin
+          for (int m = 0; m < 16; m++) begin
+            rep_outcome = prdata[2*m+:2];
+            rep_outcome_cover.sample();
+            if (prdata[2*m+:2] == MB_REP_SPARE) rep_sample_step(STEP_SPARE_FAILED);
+          end
+        end
+        if (paddr == ADDR_REP_STATUS && prdata[1] === 1'b1) rep_sample_step(STEP_CHAIN_FAULT);
+        if (paddr == ADDR_MBI_RESULT && prdata[15:8] == MB_CODE_MEM_CHAIN)
+          rep_sample_step(STEP_CHAIN_FAULT);
+      end
+    end
+  end
+
 endmodule
 
 bind mb_top tb_cover u_tb_cover (
@@ -193,5 +320,13 @@ bind mb_top tb_cover u_tb_cover (
     .pend_valid  (u_reg.u_bank.pend_valid_q),
     .first_set   (u_reg.u_bank.first_valid_d && !u_reg.u_bank.first_valid_q),
     .first_stage (u_reg.u_bank.first_stage_d),
-    .strap_grant (u_seq.u_arb.strap_take && u_seq.u_arb.post_en_i)
+    .strap_grant (u_seq.u_arb.strap_take && u_seq.u_arb.post_en_i),
+    .penable     (penable_i),
+    .pready      (pready_o),
+    .pwdata      (pwdata_i),
+    .prdata      (prdata_o),
+    .post_done   (post_done_o),
+    .rep_shift   (rep_shift_o),
+    .rep_upd     (rep_upd_o),
+    .ram_access  (|ram_cs_o)
 );
