@@ -324,3 +324,69 @@ found the cases below. Each test failed on the design before its fix.
      - Low
      - The record memory is 26 bits wide, and bits [31:26] read as zero.
      - ``regs_reset``, ``regs_walk``
+
+Memory repair
+-------------
+
+The rows below are the failing cases that the memory repair part of the
+specification answers, each with the test that shows the fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - RP1
+     - Every memory of the large build has one bad cell and a defective
+       first spare row. The flow needs four Marches per lane and four
+       loads, about 661 K cycles, so the MEM stage runs into its
+       262,144-cycle watchdog and the POST cannot meet its budget.
+     - High
+     - The worst flow is bounded at four Marches per lane and four loads
+       of ``2 * 42 * NMEM`` shifts each, and the reset value of
+       ``WDOG2`` is 786,432. The POST with that flow is measured against
+       the 2,500,000-cycle budget.
+     - ``post_budget_repair``
+   * - RP2
+     - A memory with one stuck cell is repaired, but every miscompare of
+       the analysis March raised a fatal ``MB_SRC_MEM`` event, so
+       ``err_n_o`` fell on a chip that works.
+     - High
+     - Miscompares during analysis and reruns are logged and raise no
+       event. A memory that ends unrepairable or with a failed spare
+       raises exactly one event, and a repaired memory passes the stage
+       with ``MB_CODE_MEM_REPAIRED`` and the count.
+     - ``rep_rp2``, ``rep_maps``
+   * - RP3
+     - A POST stores rows 10 and 20. New cells appear, and after a warm
+       reset the next POST tests through the stored rows, so it sees only
+       the new cells and misses the only cover of the whole map, columns
+       4 and 5 with row 40.
+     - High
+     - The flow empties and loads the entries of the memories under test
+       before the analysis, which always sees the raw array.
+     - ``rep_rp3``
+   * - RP4
+     - The solution takes a spare row with a stuck cell. The memory is
+       reported repaired and fails in service.
+     - High
+     - Every repaired memory is tested again through its spares. The
+       first failing rerun retires the failing slot and retries once, and
+       a second failure ends in ``MB_REP_SPARE`` with
+       ``MB_CODE_MEM_SPARE``.
+     - ``rep_rp4``, ``rep_cut_warm``, ``rep_cut_stop``
+   * - RP5
+     - A link of the repair chain between two macros is stuck. Every
+       macro beyond it takes a wrong word, repairs the wrong cells, and
+       nothing is reported.
+     - High
+     - A load sends the file twice and compares what comes back in the
+       second pass with what was sent in the first. The update pulses
+       only on a full match, so every macro keeps its last complete
+       repair, and a mismatch is a chain fault with the memory of the
+       first bad bit as item.
+     - ``rep_rp5``, ``rep_load_run``

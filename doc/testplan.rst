@@ -1014,6 +1014,158 @@ whose memories took no spares loads the file a second time. The tests
 accept either answer in those cases, and ``rep_random_subset`` always
 tests unrepairable memories again.
 
+Memory repair: flow
+~~~~~~~~~~~~~~~~~~~
+
+The model ``mb_tlm_rep`` extends the March model with the repair flow.
+It holds the solution file, each macro's active repair word, the spare
+cells and their faults, and the chain with an optional stuck link. A
+destructive run with ``CTRL.EN`` set goes through the steps of the flow
+as the specification gives them. The model runs the six sub-analyzers on
+each memory's fails in the order the lane reads them, loads the file bit
+by bit through the chain with the second-pass compare, reruns the
+repaired memories through their spares and retries with the retired
+slot. It predicts the file and its states, the macros' words, the result
+and its fault events, the loads and update pulses, the shifts, and the
+least and greatest length of the run. Each step is also kept with the
+file and macros as they stand while it runs, so a cut test can compare
+the state it leaves.
+
+The directed tests below run a POST of the MEM stage alone unless they
+say otherwise. The failure log is cleared before each run, because the
+specification does not say whether a run start clears it. Every test
+compares ``RESULT``, ``FAIL_MAP``, the log, ``STATE``, all 16 ``ROWS`` and
+``COLS``, the repair ``STATUS`` and ``CTRL``, the macros' active words,
+the update pulses and shifts, ``irq_o`` and the fault collector with the
+model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Test
+     - Covers
+     - Answers
+   * - ``rep_maps``
+     - One memory at a time with a single cell, a full row stuck at 0, a
+       full column, a word with three failing bits (a row), two cells of
+       one row, two cells of one column, and a map of ten cells that only
+       order 2 repairs with all four spares. Each passes with
+       ``MB_CODE_MEM_REPAIRED`` and a count of 1, two loads, no fault
+       event and ``err_n_o`` high throughout. Both builds
+     - Memory repair: Analysis, Solution file, Flow of a destructive run
+   * - ``rep_back_to_back``
+     - Programmed single-read elements put the fails of adjacent words in
+       adjacent cycles. A column taken on the first fail covers the next
+       two, and a row covers the following words of its row. Both builds
+     - Memory repair: Analysis (a decision is complete in the cycle of
+       its fail)
+   * - ``rep_lane_ends``
+     - In every lane the first memory fails its last read and the next
+       memory its first reads. Each gets its own row solution and the
+       count is two per lane. Both builds
+     - Memory repair: Analysis
+   * - ``rep_rp2``
+     - Two repairable memories keep ``err_n_o`` high and the stage passes
+       with their count. With an unrepairable memory (five cells on a
+       diagonal) beside a repairable one, the fault collector counts
+       exactly one ``MB_SRC_MEM`` event, ``MB_CODE_MEM_UNREP`` with that
+       memory, and ``err_n_o`` falls once. Both builds
+     - RP2; Memory repair: Flow of a destructive run, result table
+   * - ``rep_rp3``
+     - A POST stores a two-row solution. Four more cells appear, and after
+       a warm reset, which keeps the file and the macros' words, a second
+       POST analyzes the raw array and passes with columns 4 and 5 and
+       row 40. The six cells have no other cover of two rows and two
+       columns, which the brute-force search of the model confirms. Five
+       cells cannot force all three spares. Both builds
+     - RP3; Memory repair: Flow of a destructive run, step 1
+   * - ``rep_rp4``
+     - A bad cell takes spare row 0, which has a stuck cell of its own.
+       The rerun fails, row slot 0 is retired, and the retry passes on
+       spare row 1 after four loads. With spare row 1 also bad the memory
+       ends in ``MB_REP_SPARE`` with one ``MB_CODE_MEM_SPARE`` event. A
+       stuck cell of spare column 0 retires column slot 0 the same way.
+       Both builds
+     - RP4; Memory repair: Flow of a destructive run, steps 4 and 5
+   * - ``rep_rp5``
+     - Two neighbouring memories are repaired, then the link between them
+       is held at 0 and at 1 and a second flow runs on the other
+       memories. The first load fails with ``MB_CODE_MEM_CHAIN`` and the
+       item of the first mismatching bit, no update pulse comes, the
+       macros keep the words of the first flow and the untested memory
+       keeps its entry. Both builds
+     - RP5; Memory repair: Repair word and chain
+   * - ``rep_cut_warm``, ``rep_cut_stop``, ``rep_cut_supply``
+     - A flow with a retry (one bad cell, spare row 0 bad) cut by a warm
+       reset, the stop key or a rail out of its window, in the analysis
+       March, in each pass of every load, in the rerun and in each step of
+       the retry. The supply stop is placed in the Marches only, because
+       monitoring takes longer to see a rail than a load lasts. The step
+       reached is told from the shifts and test accesses. No update pulse
+       comes from the cut load, the stage reads ABORTED, the entries
+       written before the cut and the macros' words stay, and functional
+       requests placed at the cut and at the first cycle after the reset
+       wait and complete with correct data. Both builds
+     - Memory repair: Flow of a destructive run (stop, abort and warm
+       reset), Repair word and chain
+   * - ``rep_fn_load``
+     - Functional writes and reads to a memory not under test, placed
+       while the empty load and the solution's load shift. No request is
+       accepted while ``rep_shift_o`` is high, none is lost, and the data
+       is correct. Both builds
+     - Memory repair: Repair word and chain (functional ready during a
+       load)
+   * - ``rep_load_run``
+     - Software writes a word for every memory, including one entry
+       beyond ``NMEM`` in the small build, and the states. A repair-load
+       run (``TARGET`` 5) loads them, every macro holds its word, and a
+       cell under a loaded spare row stays hidden from a March with
+       repair off. Through a stuck link the same run fails with
+       ``MB_CODE_MEM_CHAIN`` and ``CHAIN_FAULT``. Both builds
+     - Memory repair: Repair-load run, Window 10 registers
+   * - ``rep_sw_writes``
+     - ``STATUS.BUSY`` during a flow, and writes to ``ROWS``, ``COLS``
+       and ``STATE`` during it are ignored and set ``WR_REFUSED``. After
+       the flow the same writes are taken, and the macros keep their
+       words. Both builds
+     - Memory repair: Window 10 registers
+   * - ``rep_transparent``
+     - A memory repaired with two spare columns takes random contents and
+       a transparent run over all 4,096 words. No load, no miscompare, no
+       fault, and the contents are identical afterwards. Large build
+     - Memory repair: Flow (a transparent run never loads); Transparent
+       mode
+   * - ``rep_irq``
+     - ``STATUS.REPAIRED`` after a repairing flow drives ``irq_o`` while
+       ``CTRL.IRQ_EN`` is set, masked and unmasked, untouched by a W1C of
+       another bit and cleared by its own. A flow without a repair leaves
+       it clear. Both builds
+     - Memory repair: Window 10 registers
+   * - ``post_budget_repair``
+     - The reference configuration of ``post_budget`` with every memory
+       needing a row whose first spare row is bad, so every memory is
+       repaired and retried. Every watchdog keeps its reset value. Prints
+       ``FIGURE budget_repair``, checks the POST under 2,500,000 cycles,
+       the MEM stage inside the model's bounds and below its watchdog,
+       and the file and macros of all sixteen memories. Large build,
+       200-flop chains, run like ``make budget`` with
+       ``+TEST=post_budget_repair``
+     - RP1; Memory repair: Budget
+
+The March tests (``mem_faults``, ``mem_coupling_wrap``,
+``mem_log_overflow``, ``mem_budget``, ``mem_ucode``, ``mem_warm_march``,
+``mem_log_saturate``), ``post_full_mem``, ``flt_sources`` and
+``flt_sources_engines`` clear ``CTRL.EN`` and keep their old checks.
+``mem_post_pass`` and every other POST keep repair on and expect the
+empty load, which makes the MEM stage ``2 * 42 * NMEM`` cycles longer.
+
+Cover points of the flow are sampled in ``tb_cover`` from the top's ports
+and from software's reads: the empty load, the analysis March, the load of
+the solutions, the rerun, the retry's first load, a spare failed, a chain
+fault and a repair-load run, and each of the four states read from
+``STATE``.
+
 Cover points
 ------------
 
