@@ -6,6 +6,7 @@ localparam logic [15:0] W10_ROWS0 = 16'hA100;  // ROWS of memory m at 0xA100 + 8
 
 localparam int W10_ST_REPAIRED = 0;
 localparam int W10_ST_CHAIN_FAULT = 1;
+localparam int W10_ST_WR_REFUSED = 2;
 localparam int W10_ST_BUSY = 8;
 
 localparam int REP_RANDOM_LIMIT = 1_500_000;  // cycles of one flow, far above the worst case
@@ -313,11 +314,25 @@ task automatic rep_flow(input string what, input logic [15:0] mem_en,
 `endif
   err_falls = 0;
   wr(REG_STATUS, 32'h0000_00FF);
+  wr(W10_STATUS, 32'h0000_0007);
   wr(FLT_STATUS, 32'h0000_FFFF);
   wr(FLT_CTRL, 32'h1);
   wr(FLT_FIRST, 32'h8000_0000);
   run_key(MB_TGT_MBIST);
   from = cycle;
+
+  // In the first load the flow is busy and refuses a file write.
+  clocks(MEM_POLL_CYCLES);
+  rd(W10_STATUS, data);
+  check_eq({what, ": STATUS.BUSY in the first load"}, data[W10_ST_BUSY], 1'b1);
+  begin
+    int m;
+    m = $urandom_range(MB_NMEM - 1);
+    wr(W10_ROWS0 + 16'(8 * m), $urandom);
+    wr(W10_ROWS0 + 16'(8 * m + 4), $urandom);
+    wr(W10_STATE, $urandom);
+  end
+
   do begin
     clocks(MEM_POLL_CYCLES);
     rd(REG_STATUS, data);
@@ -337,6 +352,7 @@ task automatic rep_flow(input string what, input logic [15:0] mem_en,
     check_eq({what, ": window 10 STATUS.REPAIRED"}, data[W10_ST_REPAIRED], repaired != 0);
   end
   check_eq({what, ": window 10 STATUS.CHAIN_FAULT"}, data[W10_ST_CHAIN_FAULT], 1'b0);
+  check_eq({what, ": window 10 STATUS.WR_REFUSED"}, data[W10_ST_WR_REFUSED], 1'b1);
   check_eq({what, ": window 10 STATUS.BUSY"}, data[W10_ST_BUSY], 1'b0);
 
   // One load before the March and one more when a memory took spares. A
@@ -385,6 +401,13 @@ task automatic rep_flow(input string what, input logic [15:0] mem_en,
             "%s: macro repair word %h, solution file %h", name, sram_rep_word(m),
             rep_file_words[m]));
     end
+  end
+
+  // entries beyond the build's memories
+  if (MB_NMEM < 16) check_eq({what, ": STATE beyond the last memory"}, data >> (2 * MB_NMEM), 0);
+  for (int m = MB_NMEM; m < 16; m++) begin
+    rd_check(W10_ROWS0 + 16'(8 * m), 0, '1, $sformatf("%s: ROWS%0d", what, m));
+    rd_check(W10_ROWS0 + 16'(8 * m + 4), 0, '1, $sformatf("%s: COLS%0d", what, m));
   end
 
   // every injected cell of a repaired memory is replaced
