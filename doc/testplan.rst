@@ -956,8 +956,10 @@ state (repaired, unrepairable, or a faulty spare again).
        ``COLS`` of every memory against the file: the state, the fewest
        spares, every injected cell under a replaced row or bit, and an
        empty word without a repair. Each macro's active word equals its
-       entry. The result follows the result table, and is checked against
-       the file's. ``STATUS.REPAIRED``, ``irq_o`` with ``CTRL.IRQ_EN``,
+       entry, and the entries beyond the build's memories read zero. A
+       file write in the first load is refused (``STATUS.BUSY``,
+       ``WR_REFUSED``). The result follows the result table, and is
+       checked against the file's. ``STATUS.REPAIRED``, ``irq_o`` with ``CTRL.IRQ_EN``,
        one load, or two when a memory took spares, of ``2 * 42 * NMEM``
        shifts each, ``err_n_o`` high when every memory was repaired, and
        the ``MB_SRC_MEM`` events and ``FIRST`` of unrepairable ones.
