@@ -34,6 +34,7 @@ task automatic run_test_repair(input string name, output bit found);
     `TB_TEST(rep_random_subset)
     `TB_TEST(rep_random_spares)
     `TB_TEST(rep_random_link)
+    `TB_TEST(rep_random_budget)
     `TB_TEST(rep_sram_model)
   join
 endtask

@@ -246,7 +246,7 @@ endtask
 // checked against the verdicts of the tested memories. Untested memories
 // must keep their file entries and their macros' repair.
 task automatic rep_flow(input string what, input logic [15:0] mem_en,
-                        input logic [31:0] ctrl = 32'h50);
+                        input logic [31:0] ctrl = 32'h50, input logic [15:0] skipped = '0);
   logic [31:0] data;
   logic [31:0] rows;
   logic [31:0] cols;
@@ -282,7 +282,7 @@ task automatic rep_flow(input string what, input logic [15:0] mem_en,
   code = MB_CODE_NONE;
   item = 8'd0;
   for (int m = MB_NMEM - 1; m >= 0; m--) begin
-    if (!mem_en[m]) continue;
+    if (!mem_en[m] || skipped[m]) continue;
     if (rep_verdicts[m].state == MB_REP_REPAIRED) repaired++;
     if (rep_verdicts[m].state == MB_REP_SPARE) spare_failed++;
     if (rep_verdicts[m].retired >= 0) begin
@@ -297,11 +297,15 @@ task automatic rep_flow(input string what, input logic [15:0] mem_en,
   end
   if (unrepairable != 0) begin
     status = MB_ST_FAIL;
+  end else if (skipped != 0) begin
+    status = MB_ST_FAIL;
+    code = MB_CODE_MEM_BUDGET;
+    for (int m = MB_NMEM - 1; m >= 0; m--) if (skipped[m]) item = 8'(m);
   end else if (repaired != 0) begin
     code = MB_CODE_MEM_REPAIRED;
     item = 8'(repaired);
   end
-  if (mem_en == 16'((1 << MB_NMEM) - 1)) begin
+  if (mem_en == 16'((1 << MB_NMEM) - 1) && skipped == 0) begin
     check_eq({what, ": result of the case file"}, {rep_result_status, rep_result_code,
                                                     rep_result_item}, {status, code, item});
   end
@@ -379,6 +383,9 @@ task automatic rep_flow(input string what, input logic [15:0] mem_en,
       check_eq({name, ": STATE of an untested memory"}, rep_file_states[m], kept_states[m]);
       check(rep_file_words[m] === kept_words[m], $sformatf(
             "%s: untested memory's word %h, was %h", name, rep_file_words[m], kept_words[m]));
+    end else if (skipped[m]) begin
+      check_eq({name, ": STATE of a skipped memory"}, rep_file_states[m], MB_REP_NONE);
+      check_eq({name, ": spares of a skipped memory"}, rep_spares_of(rep_file_words[m]), 0);
     end else begin
       check_eq({name, ": STATE"}, rep_file_states[m], rep_verdicts[m].state);
       if (rep_verdicts[m].state == MB_REP_REPAIRED) begin
@@ -429,7 +436,11 @@ task automatic rep_flow(input string what, input logic [15:0] mem_en,
   rd(FLT_STATUS, data);
   if (unrepairable == 0) begin
     check(err_falls == 0, {what, ": err_n_o fell in a run that repaired every memory"});
-    check_eq({what, ": flt STATUS"}, data & 32'hFFFF, 0);
+    check_eq({what, ": flt STATUS"}, data & 32'hFFFF, skipped != 0 ? 32'(1 << MB_SRC_MEM_CFG) : 0);
+    if (skipped != 0) begin
+      rd_check(FLT_FIRST, {1'b1, 7'd0, item, MB_CODE_MEM_BUDGET, 4'd0, 4'(MB_SRC_MEM_CFG)}, '1, {
+               what, ": flt FIRST"});
+    end
     check_eq({what, ": irq_o"}, irq, rep_irq_en && repaired != 0);
     if (rep_irq_en && repaired != 0) begin
       wr(W10_STATUS, 32'h1 << W10_ST_REPAIRED);
@@ -446,10 +457,16 @@ task automatic rep_flow(input string what, input logic [15:0] mem_en,
     rd(FLT_FIRST, first);
     first_code = (rep_verdicts[first[23:16]].state == MB_REP_SPARE) ? MB_CODE_MEM_SPARE :
         MB_CODE_MEM_UNREP;
-    check(first[31] && first[3:0] == 4'(MB_SRC_MEM) && first[15:8] == first_code &&
-          rep_verdicts[first[23:16]].state inside {MB_REP_UNREP, MB_REP_SPARE} &&
-          mem_en[first[23:16]], $sformatf(
-          "%s: flt FIRST %h is not the event of an unrepairable memory", what, first));
+    // a budget skip may come first
+    if (first[3:0] == 4'(MB_SRC_MEM_CFG)) begin
+      check(first[31] && first[15:8] == MB_CODE_MEM_BUDGET && skipped[first[23:16]], $sformatf(
+            "%s: flt FIRST %h is not the event of a skipped memory", what, first));
+    end else begin
+      check(first[31] && first[3:0] == 4'(MB_SRC_MEM) && first[15:8] == first_code &&
+            rep_verdicts[first[23:16]].state inside {MB_REP_UNREP, MB_REP_SPARE} &&
+            mem_en[first[23:16]] && !skipped[first[23:16]], $sformatf(
+            "%s: flt FIRST %h is not the event of an unrepairable memory", what, first));
+    end
   end
 
   // functional traffic through the repairs
@@ -662,6 +679,25 @@ task automatic test_rep_random_link();
 `ifndef MB_TB_GATE
   check_eq({what, ": chain checker violations"}, dut.u_tb_rep_chain_chk.violations, 0);
 `endif
+endtask
+
+// rep_random_budget: one memory heavier than the budget and random weights
+// for the others, so lanes wait for each other between their steps. The
+// heavy memory is skipped and never analyzed.
+task automatic test_rep_random_budget();
+  logic [31:0] weights[2];
+  int heavy;
+  rep_case_begin(rep_case_path());
+  heavy = $urandom_range(MB_NMEM - 1);
+  weights = '{0, 0};
+  for (int m = 0; m < MB_NMEM; m++) begin
+    weights[m/8][4*(m%8)+:4] = (m == heavy) ? 4'd4 : 4'($urandom_range(3));
+  end
+  wr(MBI_BUDGET, 3);
+  wr(MBI_WEIGHT0, weights[0]);
+  if (MB_NMEM > 8) wr(MBI_WEIGHT1, weights[1]);
+  note($sformatf("memory %0d skipped, weights %h %h", heavy, weights[1], weights[0]));
+  rep_flow("rep_random_budget", 16'((1 << MB_NMEM) - 1), 32'h50, 16'(1 << heavy));
 endtask
 
 // rep_random_subset: a second flow on some memories, faults kept. The
