@@ -993,6 +993,15 @@ state (repaired, unrepairable, or a faulty spare again).
        Released, a repair-load run brings the file to the macros. Both
        builds
      - Memory repair: Repair word and chain, Repair-load run
+   * - ``rep_random_budget``
+     - The checks of ``rep_random`` with a budget of 3, random weights of
+       0 to 3 and one memory of weight 4. Lanes wait for each other
+       between the flow's steps, the heavy memory is skipped with its
+       ``MB_SRC_MEM_CFG`` event and keeps an empty entry, and the result
+       is ``MB_CODE_MEM_BUDGET`` unless a memory is unrepairable. Both
+       builds
+     - Memory repair: Flow of a destructive run; Memory test, Power
+       budget
    * - ``rep_random_subset``
      - A full flow, then a second one on random memories with the faults
        left in place. The tested memories are analyzed afresh from the
