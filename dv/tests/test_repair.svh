@@ -6,6 +6,10 @@ localparam logic [15:0] REP_ROWS0 = 16'hA100;
 localparam logic [15:0] REP_COLS0 = 16'hA104;
 localparam int REP_BUSY_BIT = 8;
 
+localparam logic [15:0] REP_SUP_ORDER = 16'h3004;
+localparam logic [15:0] REP_SUP_TIMEOUT = 16'h3008;
+localparam logic [31:0] REP_SUP_TWO_RAILS = 32'h0200_0008;  // rails 0 and 1, in that order
+
 localparam int REP_RAIL_HIGH = 'h8A4;  // 80 per mil above nominal, out of every window
 localparam int REP_RAIL_NOMINAL = 'h800;
 localparam int REP_CHAIN = 42 * MB_NMEM;
@@ -537,6 +541,82 @@ function automatic int rep_cut_phase(input int m, input longint unsigned shifts,
   return found;
 endfunction
 
+// SUPPLY STOP INSIDE A LOAD
+// Monitoring judges a rail only after 16 samples, far longer than a load
+// pass, so a rail out of its window cannot be timed into one. A
+// conversion timeout on rail 0 is the same supply stop and can: an
+// uncut run of the same flow gives the cycles of the loads and of the
+// rail 0 starts, the start before the target is dropped (a dead channel),
+// and SUP_TIMEOUT is set so the timeout lands in the middle of the pass.
+// Rail 1 is monitored next, which leaves time to revive rail 0 before its
+// next start, so exactly one timeout is raised.
+bit              rep_trace;
+longint unsigned rep_trace_from;
+longint unsigned rep_load_starts[$];
+longint unsigned rep_rail0_starts[$];
+logic            rep_shift_seen;
+
+always @(posedge clk) begin
+  if (rep_trace) begin
+    if (rep_shift === 1'b1 && rep_shift_seen !== 1'b1) rep_load_starts.push_back(cycle - rep_trace_from);
+    if (adc_start === 1'b1 && adc_chan === 3'd0) rep_rail0_starts.push_back(cycle - rep_trace_from);
+  end
+  rep_shift_seen = rep_shift;
+end
+
+// rep_cut_setup(kind, m, other): the flow with a retry, before the key
+task automatic rep_cut_setup(input rep_cut_t kind, input int m, input int other,
+                             input bit two_rails);
+  rep_begin();
+  mem_model.mem_en = 16'(1 << m);
+  rep_config();
+  rep_cell(m, 12'h2B2, 45);
+  rep_spare_row(m, 0, 1, 3);
+  mem_fill(other, 64'h0F1E_2D3C_4B5A_6978);
+  tlm.stg_en = (kind == REP_CUT_SUPPLY) ? 5'b00101 : 5'b00100;
+  if (kind == REP_CUT_SUPPLY) tlm.set_engine(MB_STG_SUP, MB_ST_PASS, MB_UNIT_SUP, MB_CODE_NONE, 8'd0, 1000);
+  if (two_rails) wr(REP_SUP_ORDER, REP_SUP_TWO_RAILS);
+  seq_configure();
+  mem_model.run_destructive();
+  mem_destructive[m] = 1'b1;
+  rep_log_clear();
+  rep_mark();
+endtask
+
+// rep_timeout_plan(target, pass, from_cycle, timeout): from an uncut run,
+// the rail 0 start to drop and the SUP_TIMEOUT that ends in the pass
+task automatic rep_timeout_plan(input int target, input int pass, output longint unsigned drop,
+                                output longint unsigned previous, output int unsigned timeout);
+  int load;
+  longint unsigned middle;
+  bit done;
+  load = 0;
+  for (int i = 0; i < target; i++) if (mem_model.phases[i].memories == 0) load++;
+  rep_load_starts.delete();
+  rep_rail0_starts.delete();
+  rep_trace = 1'b1;
+  post_start_key();
+  rep_trace_from = post_start_cycle;
+  wait_post_done(mem_model.run_ops() + mem_model.run_slack() + 40_000, done);
+  rep_trace = 1'b0;
+  check(done && rep_load_starts.size() > load, "supply plan: the uncut run did not finish its loads");
+  drop = 0;
+  previous = 0;
+  timeout = 0;
+  if (rep_load_starts.size() <= load) return;
+  middle = rep_load_starts[load] + REP_CHAIN * pass + REP_CHAIN / 2;
+
+  // the SUP stage's own 16 conversions of rail 0 are never dropped
+  for (int i = 17; i < rep_rail0_starts.size(); i++) begin
+    if (rep_rail0_starts[i] + 110 > middle) break;
+    drop = rep_rail0_starts[i];
+    previous = rep_rail0_starts[i-1];
+  end
+  timeout = 32'(middle - drop);
+  figure("supply_plan_timeout_cycles", timeout);
+  check(drop != 0 && timeout < 65_536, "supply plan: no rail 0 start to drop before the pass");
+endtask
+
 task automatic rep_cut_case(input rep_cut_t kind, input int target, input int pass);
   string what;
   int m;
@@ -546,29 +626,31 @@ task automatic rep_cut_case(input rep_cut_t kind, input int target, input int pa
   longint unsigned shifts;
   longint unsigned ops;
   mb_tlm_pkg::rep_phase_t step;
+  longint unsigned drop;
+  longint unsigned previous;
+  int unsigned timeout;
+  bit in_load;
   m = (MB_NMEM > 4) ? 14 : 3;
   other = (MB_NMEM > 4) ? 2 : 0;
 
-  rep_begin();
-  mem_model.mem_en = 16'(1 << m);
-  rep_config();
-  rep_cell(m, 12'h2B2, 45);
-  rep_spare_row(m, 0, 1, 3);
-  mem_fill(other, 64'h0F1E_2D3C_4B5A_6978);
-  tlm.stg_en = (kind == REP_CUT_SUPPLY) ? 5'b00101 : 5'b00100;
-  if (kind == REP_CUT_SUPPLY) tlm.set_engine(MB_STG_SUP, MB_ST_PASS, MB_UNIT_SUP, MB_CODE_NONE, 8'd0, 1000);
-  seq_configure();
-  mem_model.run_destructive();
+  rep_cut_setup(kind, m, other, 1'b0);
   step = mem_model.phases[target];
+  in_load = step.memories == 0;
   what = $sformatf("cut_%s_%s%s", rep_cut_name(kind), mb_tlm_pkg::rep_phase_name(step.kind),
-                   (step.memories == 0) ? $sformatf("_pass%0d", pass + 1) : "");
-  mem_destructive[m] = 1'b1;
-  rep_log_clear();
-  rep_mark();
+                   in_load ? $sformatf("_pass%0d", pass + 1) : "");
+  if (kind == REP_CUT_SUPPLY && in_load) begin
+    rep_cut_setup(kind, m, other, 1'b1);
+    rep_timeout_plan(target, pass, drop, previous, timeout);
+    rep_cut_setup(kind, m, other, 1'b1);
+  end
   post_start_key();
 
   // the cut point
-  if (step.memories == 0) begin
+  if (kind == REP_CUT_SUPPLY && in_load) begin
+    wr(REP_SUP_TIMEOUT, timeout);
+    wait (cycle - post_start_cycle > previous);
+    adc.dead[0] = 1'b1;
+  end else if (in_load) begin
     wait (rep_shifts - rep_shifts_base >= step.shifts_before + REP_CHAIN * pass + REP_CHAIN / 2 ||
           post_done === 1'b1);
   end else begin
@@ -609,14 +691,16 @@ task automatic rep_cut_case(input rep_cut_t kind, input int target, input int pa
       tlm.post(MB_STG_MEM, MB_CODE_ABORT_KEY);
     end
     default: begin
-      adc.set_rail(0, REP_RAIL_HIGH, 0);
+      if (!in_load) adc.set_rail(0, REP_RAIL_HIGH, 0);
       wait_post_done(40_000, done);
       check(done, {what, ": POST did not stop on the supply"});
       shifts = rep_shifts - rep_shifts_base;
       ops = mem_test_ops[m] - rep_ops_base[m];
+      adc.dead[0] = 1'b0;
       mem_model.stage(tlm, 100_000);
       tlm.post(MB_STG_MEM, MB_CODE_ABORT_SUPPLY);
-      tlm.flt_event(MB_SRC_SUP, MB_CODE_SUP_HIGH, 8'd0);
+      if (in_load) tlm.flt_event(MB_SRC_SUP, MB_CODE_SUP_ADC_TO, 8'd0);
+      else tlm.flt_event(MB_SRC_SUP, MB_CODE_SUP_HIGH, 8'd0);
       adc.set_rail(0, REP_RAIL_NOMINAL, 0);
     end
   endcase
@@ -658,7 +742,13 @@ task automatic rep_cut_all(input rep_cut_t kind);
   for (int target = 0; target < 8; target++) begin
     bit load;
     load = !(target inside {1, 3, 5, 7});
-    if (kind == REP_CUT_SUPPLY && load) continue;
+    // In the small build the empty load's first pass ends before monitoring
+    // has started a conversion that could be dropped for it.
+    if (kind == REP_CUT_SUPPLY && target == 0 && BUILD == 1) begin
+      note("no supply stop in the first pass of the empty load in the small build");
+      rep_cut_case(kind, target, 1);
+      continue;
+    end
     rep_cut_case(kind, target, 0);
     if (load) rep_cut_case(kind, target, 1);
   end
