@@ -1111,9 +1111,13 @@ model.
      - A flow with a retry (one bad cell, spare row 0 bad) cut by a warm
        reset, the stop key or a rail out of its window, in the analysis
        March, in each pass of every load, in the rerun and in each step of
-       the retry. The supply stop is placed in the Marches only, because
-       monitoring takes longer to see a rail than a load lasts. The step
-       reached is told from the shifts and test accesses. No update pulse
+       the retry. In a March the supply stop is a rail out of its window.
+       Monitoring judges a rail only after 16 samples, longer than a load
+       pass, so in a load it is a conversion timeout of rail 0, placed in
+       the middle of the pass from the cycles of an uncut run. The small
+       build has no such stop in the first pass of the empty load, which
+       ends before monitoring has started a conversion. The step reached
+       is told from the shifts and test accesses. No update pulse
        comes from the cut load, the stage reads ABORTED, the entries
        written before the cut and the macros' words stay, and functional
        requests placed at the cut and at the first cycle after the reset
@@ -1142,9 +1146,11 @@ model.
        words. Both builds
      - Memory repair: Window 10 registers
    * - ``rep_transparent``
-     - A memory repaired with two spare columns takes random contents and
-       a transparent run over all 4,096 words. No load, no miscompare, no
-       fault, and the contents are identical afterwards. Large build
+     - A memory repaired with a spare row and a spare column takes random
+       contents and a software transparent run over all 4,096 words, then
+       scheduler slices of 1,024 words. No load, no miscompare, no fault,
+       the contents are identical afterwards and the slice invariance
+       checker sees no change. Large build
      - Memory repair: Flow (a transparent run never loads); Transparent
        mode
    * - ``rep_irq``

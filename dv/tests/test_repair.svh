@@ -974,6 +974,43 @@ task automatic test_rep_transparent();
     check_eq("transparent_repaired: words changed", wrong, 0);
   end
   rep_check_macros("transparent_repaired");
+
+  // slices of the scheduler over the same memory, one window of 1,024 words;
+  // a functional read first ends the invariance checker's episode of the
+  // destructive flow
+  mem_fn_push(m, 1'b0, 12'h000);
+  mem_fn_drain(200, "transparent_slice: read before the slices");
+  rep_mark();
+  wr(SCHED_ITEM_EN, 32'(1) << (mb_tlm_pkg::RTS_FIRST_MEM_ITEM + m));
+  wr(SCHED_MEM_WORDS, 32'd1024);
+  run_key(MB_TGT_SCHED);
+  clocks(3);
+  rts_window(1'b1);
+  clocks(1024 * mb_tlm_pkg::MEM_TR_WORD_CYCLES + 2_000);
+  rts_window(1'b0);
+  clocks(200);
+  run_key(MB_TGT_SCHED, KEY_STOP);
+  clocks(20);
+  begin
+    logic [31:0] data;
+    int wrong;
+    rd(SCHED_SLICES, data);
+    figure("transparent_slices", data);
+    check(data != 0, "transparent_slice: no slice ran");
+    rd(SCHED_LAST, data);
+    note($sformatf("transparent_slice: LAST 0x%08h", data));
+    mem_command(MEM_CMD_COPY, m);
+    wrong = 0;
+    foreach (original[a]) if (mem_view[a] !== original[a]) wrong++;
+    check_eq("transparent_slice: words changed", wrong, 0);
+  end
+  check_eq("transparent_slice: no load", rep_shifts - rep_shifts_base, 0);
+  rd_check(MBI_LOG_STAT, 32'h0, 32'h0000_001F, "transparent_slice: no miscompare logged");
+  check_flt("transparent_slice");
+  rep_check_macros("transparent_slice");
+`ifndef MB_TB_GATE
+  check_eq("transparent_slice: slice episodes that changed memory", dut.u_tb_mem_inv_chk.violations, 0);
+`endif
 endtask
 
 // STATUS.REPAIRED, THE INTERRUPT AND W1C
