@@ -201,10 +201,12 @@ task automatic rep_expect(input string what, input int m, input logic [1:0] stat
 endtask
 
 // ONE FAULT MAP IN ONE MEMORY, AS A POST
-task automatic rep_map_case(input string what, input int m, input logic [41:0] word);
+task automatic rep_map_case(input string what, input int m, input logic [41:0] word,
+                            input bit software = 1'b0);
   check_eq({what, ": err_n_o before"}, err_n, 1'b1);
   err_falls = 0;
-  rep_post(what);
+  if (software) rep_sw_run(what);
+  else rep_post(what);
   rep_expect(what, m, MB_REP_REPAIRED, word);
   rep_check(what);
   check_eq({what, ": err_n_o falls"}, err_falls, 0);
@@ -231,7 +233,7 @@ task automatic test_rep_maps();
   mem_model.mem_en = 16'(1 << m);
   rep_config();
   rep_region(m, 0, 0, 64'(1) << 50, 1'b1);
-  rep_map_case("column", m, mb_tlm_pkg::rep_word(-1, -1, 50));
+  rep_map_case("column", m, mb_tlm_pkg::rep_word(-1, -1, 50), 1'b1);
 
   rep_begin();
   mem_model.mem_en = 16'(1 << m);
@@ -394,6 +396,34 @@ task automatic test_rep_rp2();
   check_eq("rp2_unrepairable: MEM events", data[8*(MB_SRC_MEM%4)+:8], 1);
   rd_check(FLT_FIRST, {1'b1, 7'd0, 8'(bad), MB_CODE_MEM_UNREP, 4'd0, 4'(MB_SRC_MEM)}, '1,
            "rp2_unrepairable: flt FIRST");
+
+  // Three failing memories as a software run. The highest ends first in
+  // time, and the events still go in memory order.
+  begin
+    int first;
+    int second;
+    int spare;
+    first = 1;
+    second = (MB_NMEM > 4) ? 4 : 2;
+    spare = (MB_NMEM > 4) ? 8 : 3;
+    rep_begin();
+    mem_model.mem_en = 16'(1 << first) | 16'(1 << second) | 16'(1 << spare);
+    rep_config();
+    for (int k = 0; k < 5; k++) rep_cell(first, 12'h101 * (k + 1), 20 + k);
+    for (int k = 0; k < 5; k++) rep_cell(second, 12'h0C3 * (k + 1), 30 + k, 1'b0);
+    rep_cell(spare, 12'h208, 7);
+    rep_spare_row(spare, 0, 0, 0);
+    rep_spare_row(spare, 1, 7, 63, 1'b0);
+    rep_sw_run("rp2_three");
+    rep_expect("rp2_three", first, MB_REP_UNREP, '0);
+    rep_expect("rp2_three", second, MB_REP_UNREP, '0);
+    rep_expect("rp2_three", spare, MB_REP_SPARE, mb_tlm_pkg::rep_word(-1, 12'h208 >> 3));
+    rep_check("rp2_three");
+    rd(FLT_COUNT0 + 16'(MB_SRC_MEM / 4 * 4), data);
+    check_eq("rp2_three: MEM events", data[8*(MB_SRC_MEM%4)+:8], 3);
+    rd_check(FLT_FIRST, {1'b1, 7'd0, 8'(first), MB_CODE_MEM_UNREP, 4'd0, 4'(MB_SRC_MEM)}, '1,
+             "rp2_three: flt FIRST");
+  end
 endtask
 
 // RP3: A STORED SOLUTION NEVER HIDES THE RAW ARRAY
@@ -874,6 +904,42 @@ task automatic test_rep_load_run();
   mem_model.run_destructive();
   mem_sw_run("load_run_hidden");
   mem_check_result("load_run_hidden");
+
+  // a stop key and a warm reset in the middle of a repair-load run: no
+  // update, the macros keep their words
+  for (int cut = 0; cut < 2; cut++) begin
+    string what;
+    logic [31:0] data;
+    what = cut ? "load_run_warm" : "load_run_stop";
+    rep_write_entry(0, mb_tlm_pkg::rep_word(11 + cut, 22, 33, 44));
+    rep_log_clear();
+    rep_mark();
+    run_key(MB_TGT_REPLOAD);
+    wait (rep_shifts - rep_shifts_base >= REP_CHAIN + REP_CHAIN / 2);
+    if (cut) begin
+      @(negedge clk);
+      rst_n = 1'b0;
+      clocks(6);
+      @(negedge clk);
+      rst_n = 1'b1;
+      tlm.warm_reset();
+      mem_model.rep_warm_reset();
+      mem_model.st_chain_fault = 1'b0;
+      mem_fn_push(0, 1'b0, 12'h058);
+      mem_fn_drain(500, what);
+    end else begin
+      run_key(MB_TGT_MBIST, KEY_STOP);
+      clocks(20);
+      rd(MBI_RESULT, data);
+      check_eq({what, ": RESULT status"}, data[22:20], MB_ST_ABORTED);
+    end
+    clocks(8);
+    rep_check_file(what);
+    check_eq({what, ": rep_upd_o pulses"}, rep_updates - rep_updates_base, 0);
+    rep_check_macros(what);
+    rd_check(REP_STATUS, 32'h0, 32'h0000_0100, {what, ": rep STATUS.BUSY"});
+    check_flt(what);
+  end
 
   // the same run through a stuck link
   rep_link_fault(MB_NMEM / 2, 1'b0);
