@@ -1061,7 +1061,8 @@ model.
      - One memory at a time with a single cell, a full row stuck at 0, a
        full column, a word with three failing bits (a row), two cells of
        one row, two cells of one column, and a map of ten cells that only
-       order 2 repairs with all four spares. Each passes with
+       order 2 repairs with all four spares. The column runs as a
+       software MBIST, the others as POSTs. Each passes with
        ``MB_CODE_MEM_REPAIRED`` and a count of 1, two loads, no fault
        event and ``err_n_o`` high throughout. Both builds
      - Memory repair: Analysis, Solution file, Flow of a destructive run
@@ -1081,7 +1082,10 @@ model.
        with their count. With an unrepairable memory (five cells on a
        diagonal) beside a repairable one, the fault collector counts
        exactly one ``MB_SRC_MEM`` event, ``MB_CODE_MEM_UNREP`` with that
-       memory, and ``err_n_o`` falls once. Both builds
+       memory, and ``err_n_o`` falls once. A software run with two
+       unrepairable memories and one whose spare rows are both bad raises
+       three events, the first for the lowest memory although a higher
+       one ended first. Both builds
      - RP2; Memory repair: Flow of a destructive run, result table
    * - ``rep_rp3``
      - A POST stores a two-row solution. Four more cells appear, and after
@@ -1136,8 +1140,10 @@ model.
        beyond ``NMEM`` in the small build, and the states. A repair-load
        run (``TARGET`` 5) loads them, every macro holds its word, and a
        cell under a loaded spare row stays hidden from a March with
-       repair off. Through a stuck link the same run fails with
-       ``MB_CODE_MEM_CHAIN`` and ``CHAIN_FAULT``. Both builds
+       repair off. A stop key and a warm reset in the second pass of a
+       repair-load run leave the macros as they were, with no update.
+       Through a stuck link the same run fails with ``MB_CODE_MEM_CHAIN``
+       and ``CHAIN_FAULT``. Both builds
      - Memory repair: Repair-load run, Window 10 registers
    * - ``rep_sw_writes``
      - ``STATUS.BUSY`` during a flow, and writes to ``ROWS``, ``COLS``
