@@ -7,7 +7,8 @@ module tb_rep_chain_chk #(
     input logic rep_shift,
     input logic rep_upd,
     input logic rep_sdo,
-    input logic rep_sdi
+    input logic rep_sdi,
+    input logic [NMEM-1:0] fn_ready
 );
 
   localparam int LOAD_BITS = 42 * NMEM;
@@ -38,6 +39,9 @@ module tb_rep_chain_chk #(
         violation($sformatf("rep_shift_o %b, rep_upd_o %b", rep_shift, rep_upd));
       end else begin
         if (rep_shift && rep_upd) violation("rep_shift_o and rep_upd_o high together");
+        if ((rep_shift || rep_upd) && fn_ready !== '0) begin
+          violation($sformatf("fn_ready_o %h during a load", fn_ready));
+        end
         if (rep_upd && upd_q === 1'b1) violation("rep_upd_o high for two cycles");
 
         if (rep_upd) begin
@@ -88,5 +92,6 @@ bind mb_top tb_rep_chain_chk #(
     .rep_shift(rep_shift_o),
     .rep_upd  (rep_upd_o),
     .rep_sdo  (rep_sdo_o),
-    .rep_sdi  (rep_sdi_i)
+    .rep_sdi  (rep_sdi_i),
+    .fn_ready (fn_ready_o)
 );
