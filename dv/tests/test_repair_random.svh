@@ -712,7 +712,19 @@ task automatic test_rep_random_subset();
   for (int m = 0; m < MB_NMEM; m++) if (rep_verdicts[m].state == MB_REP_UNREP) subset[m] = 1'b1;
   if (subset == 0) subset = 16'h1;
   note($sformatf("second flow on memories %h", subset));
+
+  // Traffic to the untested memories waits through the loads and is
+  // answered from the repaired words.
+  mem_fn_wait_max = 0;
+  for (int m = 0; m < MB_NMEM; m++) begin
+    if (!subset[m]) mem_fn_random(m, 1000, $urandom_range(4095), 16);
+  end
   rep_flow("rep_subset_part", subset);
+  mem_fn_drain(4_000, "traffic to the untested memories");
+  figure("rep_subset_fn_wait_max_cycles", mem_fn_wait_max);
+  if (subset != 16'((1 << MB_NMEM) - 1)) begin
+    check(mem_fn_wait_max >= 2 * 42 * MB_NMEM, "no functional request waited through a load");
+  end
 endtask
 
 // REPAIR HARDWARE OF THE MACRO MODEL
