@@ -916,9 +916,10 @@ written. The testbench chains the macros from ``rep_sdo_o`` to
 ``rep_sdi_i``, can hold any link stuck at 0 or 1, and counts shifts and
 update pulses. The bound checker ``tb_rep_chain_chk`` asserts at the
 top's ports that shift and update are never high together, that an
-update is a one-cycle pulse, and that it follows two passes of
+update is a one-cycle pulse, that it follows two passes of
 ``42 * NMEM`` shifts in which the second pass was sent equal to the first
-and came back unchanged.
+and came back unchanged, and that ``fn_ready_o`` is low in every shift
+and update cycle.
 
 The expected verdicts come from ``dv/model/bira_model.py``. It tries
 every choice of up to two failing rows and two failing bits, with
@@ -1006,7 +1007,9 @@ state (repaired, unrepairable, or a faulty spare again).
      - A full flow, then a second one on random memories with the faults
        left in place. The tested memories are analyzed afresh from the
        raw array, and the others keep their entries and their macros'
-       repair. Unrepairable memories are always tested again. Both builds
+       repair. Functional traffic to the untested memories waits through
+       the loads and reads the repaired words. Unrepairable memories are
+       always tested again. Both builds
      - Memory repair: Flow of a destructive run
    * - ``rep_sram_model``
      - The macro model alone, with repair words forced into two macros.
