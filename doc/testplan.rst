@@ -1112,7 +1112,10 @@ model.
        memories. The first load fails with ``MB_CODE_MEM_CHAIN`` and the
        item of the first mismatching bit, no update pulse comes, the
        macros keep the words of the first flow and the untested memory
-       keeps its entry. Both builds
+       keeps its entry. A link held at 0 under a full flow passes the
+       empty load and fails the load of the solutions: the entries stay
+       repaired, the macros empty, and ``STATUS.REPAIRED`` stays clear.
+       Both builds
      - RP5; Memory repair: Repair word and chain
    * - ``rep_cut_warm``, ``rep_cut_stop``, ``rep_cut_supply``
      - A flow with a retry (one bad cell, spare row 0 bad) cut by a warm

@@ -544,6 +544,24 @@ task automatic test_rep_rp5();
     check_eq({what, ": err_n_o"}, err_n, 1'b0);
     rep_link_clear();
   end
+
+  // A link stuck at 0 passes the empty load of a full flow and fails the
+  // load of the solutions, so the flow ends after the analysis with the
+  // entries written and the macros empty.
+  begin
+    string what;
+    what = "rp5_solution_load";
+    rep_begin();
+    rep_config();
+    rep_cell(k, 12'h0C0, 1);
+    rep_cell(k + 1, 12'h1C1, 2);
+    rep_link_fault(k, 1'b0);
+    rep_post(what);
+    check_eq({what, ": loads"}, mem_model.loads, 2);
+    check_eq({what, ": chain item"}, mem_model.chain_item, k + 1);
+    rep_check(what);
+    rep_link_clear();
+  end
 endtask
 
 // CUTS AT EVERY STEP OF A FLOW WITH A RETRY
