@@ -344,11 +344,12 @@ specification answers, each with the test that shows the fix.
      - Every memory of the large build has one bad cell and a defective
        first spare row. The flow needs four Marches per lane and four
        loads, about 661 K cycles, so the MEM stage runs into its
-       262,144-cycle watchdog and the POST cannot meet its budget.
+       262,144-cycle watchdog and fails.
      - High
      - The worst flow is bounded at four Marches per lane and four loads
        of ``2 * 42 * NMEM`` shifts each, and the reset value of
-       ``WDOG2`` is 786,432. The POST with that flow is measured against
+       ``WDOG2`` is 786,432. In the reference configuration the MEM stage
+       of that flow took 661,156 cycles and the POST 2,382,524, under
        the 2,500,000-cycle budget.
      - ``post_budget_repair``
    * - RP2
