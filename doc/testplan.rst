@@ -56,7 +56,10 @@ Testbench
    * - ``mb_sram_bfm``
      - 4,096 x 64 single-port macro, read data the cycle after the read.
        Stuck-at, transition and coupling faults (inverting or setting,
-       between any two cells), peek, poke and fill
+       between any two cells), stuck-at regions (a row, a column, several
+       bits of a word), peek, poke and fill. Its 42 bits of the repair
+       chain, the repair latches, and two spare rows and two spare
+       columns with cells and stuck-at faults of their own
    * - ``mb_iso_bfm``
      - Isolation acknowledge after a programmed delay, or never, or late:
        a set delay after every request, withdrawn or not. Checks that
@@ -927,6 +930,296 @@ scheduler tests is because the small build has no scheduler.
        and MEM reads ABORTED with ``FIRST`` empty. The bank is compared
        with the model after each reset. Both builds.
      - Clocks and resets; Result bank, Recovery after a warm reset
+
+Memory repair: models and random maps
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every macro model holds its part of the repair chain and the repair
+latches that ``rep_upd_o`` loads. A read or write goes through the active
+repair word: a replaced row is served by its spare row, a replaced bit by
+its spare column, and the array cells behind them are neither read nor
+written. The testbench chains the macros from ``rep_sdo_o`` to
+``rep_sdi_i``, can hold any link stuck at 0 or 1, and counts shifts and
+update pulses. The bound checker ``tb_rep_chain_chk`` asserts at the
+top's ports that shift and update are never high together, that an
+update is a one-cycle pulse, that it follows two passes of
+``42 * NMEM`` shifts in which the second pass was sent equal to the first
+and came back unchanged, and that ``fn_ready_o`` is low in every shift
+and update cycle.
+
+The expected verdicts come from ``dv/model/bira_model.py``. It tries
+every choice of up to two failing rows and two failing bits, with
+retired slots left out, and returns the repair with the fewest spares.
+``bira_model.py --self-test`` checks it on hand cases and against a wider
+enumeration on small maps. ``dv/model/repair_cases.py`` writes eight case
+files per build to ``dv/tests/cases/repair``, each with its stuck-at
+regions, the state and fewest spares of every memory, and the run's
+result. Odd seeds repair every failing memory and even seeds hold one or
+more unrepairable memories. The small build's first seed has no fault.
+Every file fails all four memories of one lane at their last and first
+addresses, and mixes single cells, full rows and columns, words with
+three to eight failing bits, two cells of one row or one column and
+cells of adjacent addresses.
+
+Four more files per build (``spares_*.txt``) add stuck-at cells to spare
+rows or columns: in one row slot, one column slot or both row slots. A
+faulty spare row has three failing bits in its first word, more than the
+spare columns can hide, and a faulty spare column fails in three rows
+without array fails, so the retry always retires the faulty slot itself.
+The generator keeps only maps whose minimal repairs all agree on which
+faulty slot they take, and gives the retired slot and the memory's final
+state (repaired, unrepairable, or a faulty spare again).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Test
+     - Covers
+     - Answers
+   * - ``rep_random``
+     - The faults of the case file named by ``+REP_CASE``, then a
+       software MBIST in the reset configuration. ``STATE``, ``ROWS`` and
+       ``COLS`` of every memory against the file: the state, the fewest
+       spares, every injected cell under a replaced row or bit, and an
+       empty word without a repair. Each macro's active word equals its
+       entry, and the entries beyond the build's memories read zero. A
+       file write in the first load is refused (``STATUS.BUSY``,
+       ``WR_REFUSED``). The result follows the result table, and is
+       checked against the file's. ``STATUS.REPAIRED``, ``irq_o`` with ``CTRL.IRQ_EN``,
+       one load, or two when a memory took spares, of ``2 * 42 * NMEM``
+       shifts each, ``err_n_o`` high when every memory was repaired, and
+       the ``MB_SRC_MEM`` events and ``FIRST`` of unrepairable ones.
+       Functional reads and writes at every faulty address of each
+       repaired memory. In the large build a software transparent run of
+       the whole lowest repaired memory then passes with no load and
+       keeps its words. Both builds, eight files each
+     - Memory repair: Repair word and chain, Analysis, Solution file,
+       Flow of a destructive run, Window 10 registers
+   * - ``rep_random_order``
+     - The same checks with ``ROW_FAST`` set and a background other than
+       solid, so the analyzers take the fails in another order. Both
+       builds
+     - Memory repair: Analysis; Memory test, Addressing and backgrounds
+   * - ``rep_random_spares``
+     - The checks of ``rep_random`` on the files with faulty spares. A
+       retried memory ends in the state of the file without the retired
+       slot in its word, a memory whose second rerun fails ends in
+       ``MB_REP_SPARE`` with ``MB_CODE_MEM_SPARE``, and a retry adds two
+       loads. Both builds, four files each
+     - Memory repair: Flow of a destructive run, Solution file
+   * - ``rep_random_link``
+     - After a flow that repairs its memories, one random link of the
+       chain (``rep_sdo_o`` to memory 0, between two memories, or the last
+       memory to ``rep_sdi_i``) is held at 0 or 1. A repair-load run and a
+       software MBIST end with ``MB_CODE_MEM_CHAIN``, the item of the
+       first mismatching bit, ``STATUS.CHAIN_FAULT`` and no update, and
+       every macro keeps the repair of its last complete load. A link at 1
+       stops the MBIST at its first load with the entries emptied, and a
+       link at 0 passes that load and stops the one after the March.
+       Released, a repair-load run brings the file to the macros. Both
+       builds
+     - Memory repair: Repair word and chain, Repair-load run
+   * - ``rep_random_budget``
+     - The checks of ``rep_random`` with a budget of 3, random weights of
+       0 to 3 and one memory of weight 4. Lanes wait for each other
+       between the flow's steps, the heavy memory is skipped with its
+       ``MB_SRC_MEM_CFG`` event and keeps an empty entry, and the result
+       is ``MB_CODE_MEM_BUDGET`` unless a memory is unrepairable. Both
+       builds
+     - Memory repair: Flow of a destructive run; Memory test, Power
+       budget
+   * - ``rep_random_subset``
+     - A full flow, then a second one on random memories with the faults
+       left in place. The tested memories are analyzed afresh from the
+       raw array, and the others keep their entries and their macros'
+       repair. Functional traffic to the untested memories waits through
+       the loads and reads the repaired words. Unrepairable memories are
+       always tested again. Both builds
+     - Memory repair: Flow of a destructive run
+   * - ``rep_sram_model``
+     - The macro model alone, with repair words forced into two macros.
+       Functional reads and writes see the spare rows and columns in place
+       of faulty array cells, the faults of spare cells, and the array
+       faults again once the repair is removed. Both builds
+     - Testbench
+
+The macro model lets a spare column replace its bit also in a word that
+a spare row serves. The specification leaves this open, and the fault
+maps avoid depending on it. It also leaves open whether an unrepairable
+memory left out of a later run counts in that run's result,
+whether ``STATUS.REPAIRED`` is set when the only repair of a flow failed
+its retry, what a ``MB_REP_SPARE`` entry's word holds, and whether a retry
+whose memories took no spares loads the file a second time. The tests
+accept either answer in those cases, and ``rep_random_subset`` always
+tests unrepairable memories again.
+
+Memory repair: flow
+~~~~~~~~~~~~~~~~~~~
+
+The model ``mb_tlm_rep`` extends the March model with the repair flow.
+It holds the solution file, each macro's active repair word, the spare
+cells and their faults, and the chain with an optional stuck link. A
+destructive run with ``CTRL.EN`` set goes through the steps of the flow
+as the specification gives them. The model runs the six sub-analyzers on
+each memory's fails in the order the lane reads them, loads the file bit
+by bit through the chain with the second-pass compare, reruns the
+repaired memories through their spares and retries with the retired
+slot. It predicts the file and its states, the macros' words, the result
+and its fault events, the loads and update pulses, the shifts, and the
+least and greatest length of the run. Each step is also kept with the
+file and macros as they stand while it runs, so a cut test can compare
+the state it leaves.
+
+The directed tests below run a POST of the MEM stage alone unless they
+say otherwise. The failure log is cleared before each run, because the
+specification does not say whether a run start clears it. Every test
+compares ``RESULT``, ``FAIL_MAP``, the log, ``STATE``, all 16 ``ROWS`` and
+``COLS``, the repair ``STATUS`` and ``CTRL``, the macros' active words,
+the update pulses and shifts, ``irq_o`` and the fault collector with the
+model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Test
+     - Covers
+     - Answers
+   * - ``rep_maps``
+     - One memory at a time with a single cell, a full row stuck at 0, a
+       full column, a word with three failing bits (a row), two cells of
+       one row, two cells of one column, and a map of ten cells that only
+       order 2 repairs with all four spares. The column runs as a
+       software MBIST, the others as POSTs. Each passes with
+       ``MB_CODE_MEM_REPAIRED`` and a count of 1, two loads, no fault
+       event and ``err_n_o`` high throughout. Both builds
+     - Memory repair: Analysis, Solution file, Flow of a destructive run
+   * - ``rep_back_to_back``
+     - Programmed single-read elements put the fails of adjacent words in
+       adjacent cycles. A column taken on the first fail covers the next
+       two, and a row covers the following words of its row. Both builds
+     - Memory repair: Analysis (a decision is complete in the cycle of
+       its fail)
+   * - ``rep_lane_ends``
+     - In every lane the first memory fails its last read and the next
+       memory its first reads. Each gets its own row solution and the
+       count is two per lane. Both builds
+     - Memory repair: Analysis
+   * - ``rep_rp2``
+     - Two repairable memories keep ``err_n_o`` high and the stage passes
+       with their count. With an unrepairable memory (five cells on a
+       diagonal) beside a repairable one, the fault collector counts
+       exactly one ``MB_SRC_MEM`` event, ``MB_CODE_MEM_UNREP`` with that
+       memory, and ``err_n_o`` falls once. A software run with two
+       unrepairable memories and one whose spare rows are both bad raises
+       three events, the first for the lowest memory although a higher
+       one ended first. Both builds
+     - RP2; Memory repair: Flow of a destructive run, result table
+   * - ``rep_rp3``
+     - A POST stores a two-row solution. Four more cells appear, and after
+       a warm reset, which keeps the file and the macros' words, a second
+       POST analyzes the raw array and passes with columns 4 and 5 and
+       row 40. The six cells have no other cover of two rows and two
+       columns, which the brute-force search of the model confirms. Five
+       cells cannot force all three spares. Both builds
+     - RP3; Memory repair: Flow of a destructive run, step 1
+   * - ``rep_rp4``
+     - A bad cell takes spare row 0, which has a stuck cell of its own.
+       The rerun fails, row slot 0 is retired, and the retry passes on
+       spare row 1 after four loads. With spare row 1 also bad the memory
+       ends in ``MB_REP_SPARE`` with one ``MB_CODE_MEM_SPARE`` event. A
+       stuck cell of spare column 0 retires column slot 0 the same way.
+       Both builds
+     - RP4; Memory repair: Flow of a destructive run, steps 4 and 5
+   * - ``rep_rp5``
+     - Two neighbouring memories are repaired, then the link between them
+       is held at 0 and at 1 and a second flow runs on the other
+       memories. The first load fails with ``MB_CODE_MEM_CHAIN`` and the
+       item of the first mismatching bit, no update pulse comes, the
+       macros keep the words of the first flow and the untested memory
+       keeps its entry. A link held at 0 under a full flow passes the
+       empty load and fails the load of the solutions: the entries stay
+       repaired, the macros empty, and ``STATUS.REPAIRED`` stays clear.
+       Both builds
+     - RP5; Memory repair: Repair word and chain
+   * - ``rep_cut_warm``, ``rep_cut_stop``, ``rep_cut_supply``
+     - A flow with a retry (one bad cell, spare row 0 bad) cut by a warm
+       reset, the stop key or a rail out of its window, in the analysis
+       March, in each pass of every load, in the rerun and in each step of
+       the retry. In a March the supply stop is a rail out of its window.
+       Monitoring judges a rail only after 16 samples, longer than a load
+       pass, so in a load it is a conversion timeout of rail 0, placed in
+       the middle of the pass from the cycles of an uncut run. The small
+       build has no such stop in the first pass of the empty load, which
+       ends before monitoring has started a conversion. The step reached
+       is told from the shifts and test accesses. No update pulse
+       comes from the cut load, the stage reads ABORTED, the entries
+       written before the cut and the macros' words stay, and functional
+       requests placed at the cut and at the first cycle after the reset
+       wait and complete with correct data. Both builds
+     - Memory repair: Flow of a destructive run (stop, abort and warm
+       reset), Repair word and chain
+   * - ``rep_fn_load``
+     - Functional writes and reads to a memory not under test, placed
+       while the empty load and the solution's load shift. No request is
+       accepted while ``rep_shift_o`` is high, none is lost, and the data
+       is correct. Both builds
+     - Memory repair: Repair word and chain (functional ready during a
+       load)
+   * - ``rep_load_run``
+     - Software writes a word for every memory, including one entry
+       beyond ``NMEM`` in the small build, and the states. A repair-load
+       run (``TARGET`` 5) loads them, every macro holds its word, and a
+       cell under a loaded spare row stays hidden from a March with
+       repair off. A stop key and a warm reset in the second pass of a
+       repair-load run leave the macros as they were, with no update.
+       Through a stuck link the same run fails with ``MB_CODE_MEM_CHAIN``
+       and ``CHAIN_FAULT``. Both builds
+     - Memory repair: Repair-load run, Window 10 registers
+   * - ``rep_sw_writes``
+     - ``STATUS.BUSY`` during a flow, and writes to ``ROWS``, ``COLS``
+       and ``STATE`` during it are ignored and set ``WR_REFUSED``. After
+       the flow the same writes are taken, and the macros keep their
+       words. Both builds
+     - Memory repair: Window 10 registers
+   * - ``rep_transparent``
+     - A memory repaired with a spare row and a spare column takes random
+       contents and a software transparent run over all 4,096 words, then
+       scheduler slices of 1,024 words. No load, no miscompare, no fault,
+       the contents are identical afterwards and the slice invariance
+       checker sees no change. Large build
+     - Memory repair: Flow (a transparent run never loads); Transparent
+       mode
+   * - ``rep_irq``
+     - ``STATUS.REPAIRED`` after a repairing flow drives ``irq_o`` while
+       ``CTRL.IRQ_EN`` is set, masked and unmasked, untouched by a W1C of
+       another bit and cleared by its own. A flow without a repair leaves
+       it clear. Both builds
+     - Memory repair: Window 10 registers
+   * - ``post_budget_repair``
+     - The reference configuration of ``post_budget`` with every memory
+       needing a row whose first spare row is bad, so every memory is
+       repaired and retried. Every watchdog keeps its reset value. Prints
+       ``FIGURE budget_repair``, checks the POST under 2,500,000 cycles,
+       the MEM stage inside the model's bounds and below its watchdog,
+       and the file and macros of all sixteen memories. Large build,
+       200-flop chains, run like ``make budget`` with
+       ``+TEST=post_budget_repair``
+     - RP1; Memory repair: Budget
+
+The March tests (``mem_faults``, ``mem_coupling_wrap``,
+``mem_log_overflow``, ``mem_budget``, ``mem_ucode``, ``mem_warm_march``,
+``mem_log_saturate``), ``post_full_mem``, ``flt_sources`` and
+``flt_sources_engines`` clear ``CTRL.EN`` and keep their old checks.
+``mem_post_pass`` and every other POST keep repair on and expect the
+empty load, which makes the MEM stage ``2 * 42 * NMEM`` cycles longer.
+
+Cover points of the flow are sampled in ``tb_cover`` from the top's ports
+and from software's reads: the empty load, the analysis March, the load of
+the solutions, the rerun, the retry's first load, a spare failed, a chain
+fault and a repair-load run, and each of the four states read from
+``STATE``.
 
 Cover points
 ------------
