@@ -88,6 +88,14 @@ module tb_mbist #(
   wire  [NMEM*DW-1:0] ram_wdata;
   wire  [NMEM*DW-1:0] ram_wmask;
   wire  [NMEM*DW-1:0] ram_rdata;
+  logic               rep_sel;
+  wire  [       31:0] rep_rdata;
+  wire                rep_err;
+  wire                rep_shift;
+  wire                rep_sdo;
+  wire                rep_sdi;
+  wire                rep_upd;
+  wire                rep_irq;
 
   mb_mbist #(
       .NMEM      (NMEM),
@@ -105,6 +113,9 @@ module tb_mbist #(
       .rb_rd_i          (rb_rd),
       .rb_rdata_o       (rb_rdata),
       .rb_err_o         (rb_err),
+      .rep_rb_sel_i     (rep_sel),
+      .rep_rb_rdata_o   (rep_rdata),
+      .rep_rb_err_o     (rep_err),
       .start_i          (start),
       .mode_i           (mode),
       .abort_i          (abort),
@@ -136,8 +147,24 @@ module tb_mbist #(
       .ram_addr_o       (ram_addr),
       .ram_wdata_o      (ram_wdata),
       .ram_wmask_o      (ram_wmask),
-      .ram_rdata_i      (ram_rdata)
+      .ram_rdata_i      (ram_rdata),
+      .rep_shift_o      (rep_shift),
+      .rep_sdo_o        (rep_sdo),
+      .rep_sdi_i        (rep_sdi),
+      .rep_upd_o        (rep_upd),
+      .rep_irq_o        (rep_irq)
   );
+
+  // REPAIR CHAIN
+  // The macros of this bench have no spares, so every run turns repair off
+  // first and the chain is a plain shift register that keeps loads clean.
+  logic [42*NMEM-1:0] rep_chain;
+
+  always_ff @(posedge clk) begin
+    if (rep_shift) rep_chain <= {rep_chain[42*NMEM-2:0], rep_sdo};
+  end
+
+  assign rep_sdi = rep_chain[42*NMEM-1];
 
   // MACROS
   sram_model models[NMEM];
@@ -286,6 +313,17 @@ module tb_mbist #(
     rb_wr  <= 1'b0;
   endtask
 
+  task automatic rep_write(input logic [11:0] a, input logic [31:0] d);
+    @(posedge clk);
+    rep_sel  <= 1'b1;
+    rb_wr    <= 1'b1;
+    rb_addr  <= a;
+    rb_wdata <= d;
+    @(posedge clk);
+    rep_sel <= 1'b0;
+    rb_wr   <= 1'b0;
+  endtask
+
   task automatic rb_read(input logic [11:0] a, output logic [31:0] d);
     @(posedge clk);
     rb_sel  <= 1'b1;
@@ -309,6 +347,7 @@ module tb_mbist #(
   // last_cycles counts from the start cycle to the done cycle.
   task automatic run(input logic [1:0] owner, input bit transparent);
     int k;
+    rep_write(12'h000, 32'd0);
     @(posedge clk);
     start <= 1'b1;
     mode  <= {5'd0, transparent, owner};
@@ -396,6 +435,7 @@ module tb_mbist #(
     rst_clk_n = 1'b0;
     frz = 1'b1;
     rb_sel = 1'b0;
+    rep_sel = 1'b0;
     rb_wr = 1'b0;
     rb_rd = 1'b0;
     rb_addr = '0;
