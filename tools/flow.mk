@@ -7,7 +7,7 @@ EQV := eqcheck
 
 # SIMULATION
 # $(call sim_cmd,FILE_ARGS,TOP): compile and run in one step, four-state
-sim_cmd = $(SIM) sim --timescale 1ns/1ps --cache $(BUILD)/simcache $(1) --top $(2)
+sim_cmd = $(SIM) sim --timescale 1ns/1ps --cache $(BUILD)/simcache$${SIM_SLOT:-} $(1) --top $(2)
 sim_seed_arg = --seed $(1)
 sim_param_arg = -G $(1)
 sim_xstart_arg = --two-state=random:$(1) --two-state-module mb_top
@@ -30,5 +30,5 @@ synth_cmd = ( mkdir -p $(2) && { $(SYN) tools/synth.tcl $(1) $(2) > $(2)/synth.l
 # $(call gate_sim_cmd,NETLIST): the testbench around a synthesized netlist,
 # with the kit's cell models, no timing and no bound checkers
 GATE_CELL_MODELS = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
-gate_sim_cmd = $(SIM) sim --timescale 1ns/1ps --cache $(BUILD)/simcache -nospecify +define+MB_TB_GATE \
+gate_sim_cmd = $(SIM) sim --timescale 1ns/1ps --cache $(BUILD)/simcache$${SIM_SLOT:-} -nospecify +define+MB_TB_GATE \
   -v $(GATE_CELL_MODELS)/sg13g2_stdcell.v -v $(GATE_CELL_MODELS)/sg13g2_udp.v $(1) -f dv/tb/tb.f --top tb_top
