@@ -4,7 +4,7 @@ Memory repair and window 10 (mb_mbist_rep, mb_mbist_bira)
 Every macro has two spare rows and two spare columns. A spare row
 replaces one row of the array, that is every word whose row field
 (``addr >> MEM_CW``) equals the row address. A spare column replaces
-one data bit in every word. Repair is part of the memory engine: a
+one data bit in every word, the words of a spare row included. Repair is part of the memory engine: a
 destructive March run with repair enabled analyzes the failures, loads
 the solutions into the macros and tests the repaired memories again.
 There is no separate engine and no separate POST stage.
@@ -255,7 +255,12 @@ no memory to work on is left out.
    on them with analysis on and the retired slot unavailable, the file is
    loaded again, and the March runs on the memories that took spares with
    analysis off.
-5. A memory that fails its second rerun goes to ``MB_REP_SPARE``.
+5. A memory that fails its second rerun goes to ``MB_REP_SPARE``. Its
+   entry keeps the word of the failed repair, which stays loaded.
+
+A memory is under test when its ``MEM_EN`` bit is set, also if the power
+budget then skips it. If no memory takes spares in the retry's analysis,
+the second load of step 4 is left out.
 
 Memories not under test keep their entries, and each load sends their
 stored words, so their macros keep the repair they had.
@@ -265,9 +270,11 @@ logged in the failure log but raises no fault event. mb_mbist raises one
 ``MB_SRC_MEM`` event for each memory that ends in ``MB_REP_UNREP``
 (``MB_CODE_MEM_UNREP``) or ``MB_REP_SPARE`` (``MB_CODE_MEM_SPARE``),
 item the memory, and one for a repair-chain fault (``MB_CODE_MEM_CHAIN``).
-A chain fault ends the flow at once. At the end of a flow in which at
-least one memory was repaired, ``STATUS.REPAIRED`` of window 10 is set,
-and it raises ``irq_o`` while ``CTRL.IRQ_EN`` is set.
+A chain fault ends the flow at once. A flow that ends without an abort
+or a chain fault, with at least one memory under test in
+``MB_REP_REPAIRED``, sets ``STATUS.REPAIRED`` of window 10, which raises
+``irq_o`` while ``CTRL.IRQ_EN`` is set. The failure log is not cleared by
+a run, so it holds the miscompares of every pass in the order they came.
 
 The result at ``done`` is the first row that applies:
 
@@ -292,7 +299,8 @@ The result at ``done`` is the first row that applies:
      - ``MB_ST_FAIL``
      - ``MB_CODE_MEM_CHAIN``
      - The memory of the first mismatching bit
-   * - A memory in ``MB_REP_UNREP`` or ``MB_REP_SPARE`` after this run
+   * - A memory under test in ``MB_REP_UNREP`` or ``MB_REP_SPARE`` after
+       this run
      - ``MB_ST_FAIL``
      - ``MB_CODE_MEM_UNREP`` or ``MB_CODE_MEM_SPARE``, of the lowest such
        memory
@@ -304,7 +312,7 @@ The result at ``done`` is the first row that applies:
    * - A memory repaired in this run
      - ``MB_ST_PASS``
      - ``MB_CODE_MEM_REPAIRED``
-     - Number of memories repaired in this run
+     - Number of memories under test in ``MB_REP_REPAIRED``
    * - Otherwise
      - ``MB_ST_PASS``
      - ``MB_CODE_NONE``
