@@ -353,6 +353,7 @@ module tb_bira #(
 
   initial begin
     int memories;
+    $display("tb_bira: start");
     if (!$value$plusargs("memories=%d", memories)) memories = 20000;
     rst_n = 1'b0;
     en    = 1'b1;

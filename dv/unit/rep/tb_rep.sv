@@ -560,6 +560,7 @@ module tb_rep #(
   end
 
   initial begin
+    $display("tb_rep: start");
     #20ms;
     $error("timeout");
     $finish;
