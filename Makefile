@@ -109,13 +109,14 @@ mutants:
 	  $(PYTHON) scripts/mutants.py run
 
 # Mutants shown equivalent instead of killed: each has its proof in formal/mutants/.
-EQUIVALENT_MUTANTS := M21
+EQUIVALENT_MUTANTS := M21 M34 M38
 
 mutants-equiv:
 	@for id in $(EQUIVALENT_MUTANTS); do \
 	  $(PYTHON) scripts/mutants.py apply $$id $(BUILD)/eqy/$${id}_$$(basename $$(grep "^$$id," dv/mutants/table.csv | cut -d, -f4)) || exit 1; \
 	  rm -rf $(BUILD)/eqy/$$id; \
-	  eqy -f formal/mutants/$$id.eqy -d $(BUILD)/eqy/$$id > $(BUILD)/eqy/$$id.log 2>&1 \
+	  sed 's|build/eqy/|$(BUILD)/eqy/|' formal/mutants/$$id.eqy > $(BUILD)/eqy/$$id.eqy; \
+	  eqy -f $(BUILD)/eqy/$$id.eqy -d $(BUILD)/eqy/$$id > $(BUILD)/eqy/$$id.log 2>&1 \
 	    && echo "$$id equivalent" || { echo "$$id not proved equivalent, see $(BUILD)/eqy/$$id.log"; exit 1; }; \
 	done
 

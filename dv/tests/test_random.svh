@@ -18,7 +18,12 @@ function automatic logic [31:0] parent_normalize(input logic [31:0] data);
   return word;
 endfunction
 
+function automatic bit unmapped_win(input logic [3:0] win);
+  return win >= 4'd11 || (MB_HAS_RTS == 0 && win == 4'd9);
+endfunction
+
 task automatic test_apb_random();
+  int win;
   localparam int TRANSFERS = 3000;
   logic [15:0] addresses[$];
   logic [31:0] data;
@@ -60,14 +65,18 @@ task automatic test_apb_random();
     data = $urandom();
     prot = (kind < 15) ? 3'($urandom_range(0, 7)) & 3'b110 : 3'b001 | 3'($urandom_range(0, 7));
     strb = (kind >= 15 && kind < 25) ? 4'($urandom_range(0, 14)) : 4'hF;
-    if (kind >= 25 && kind < 30)
-      addr = 16'($urandom_range(MB_HAS_RTS ? 10 : 9, 15) << 12) | 16'($urandom_range(0, 1023) << 2);
+    // unmapped windows: 11 to 15, and 9 in a build without the scheduler
+    if (kind >= 25 && kind < 30) begin
+      win = $urandom_range(MB_HAS_RTS ? 11 : 10, 15);
+      if (win == 10) win = 9;
+      addr = 16'(win << 12) | 16'($urandom_range(0, 1023) << 2);
+    end
     if (addr == REG_RUN_CTRL || addr == REG_SELFCHK) data[3:0] = 4'h5;
 
     if (kind < 60) begin
       // write
       apb.write_strb(addr, data, strb, prot, err);
-      expect_err = !prot[0] || strb != 4'hF || addr[15:12] >= (MB_HAS_RTS ? 10 : 9);
+      expect_err = !prot[0] || strb != 4'hF || unmapped_win(addr[15:12]);
       if (!prot[0]) begin
         access_events++;
         tlm.flt_event(MB_SRC_ACCESS, MB_CODE_ACCESS, 8'(addr[15:12]));
@@ -80,7 +89,7 @@ task automatic test_apb_random();
     end else begin
       // read
       apb.read(addr, rdata, err, prot);
-      expect_err = addr[15:12] >= (MB_HAS_RTS ? 10 : 9);
+      expect_err = unmapped_win(addr[15:12]);
       if (!expect_err && model_reg.exists(addr)) begin
         check_eq($sformatf("random read %0d of 0x%04h", i, addr), rdata, model_reg[addr]);
       end
