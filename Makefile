@@ -91,7 +91,8 @@ unit:
 
 # POWER-ON BUDGET
 # The large build in the reference configuration: 200-flop chains, the reset
-# program, sixteen memories, a 1 MiB image with one wait state.
+# program, sixteen memories, a 1 MiB image with one wait state. The second run
+# repairs and retries every memory, the worst repair flow.
 budget:
 	@mkdir -p $(BUILD)/budget
 	@$(PYTHON) dv/model/crc_cases.py --reference --out $(BUILD)/budget/crc > /dev/null
@@ -101,6 +102,12 @@ budget:
 	  grep '^FIGURE budget' $(BUILD)/budget/run.log; \
 	  if [ $$status -eq 0 ] && grep -q '^TEST PASSED' $(BUILD)/budget/run.log; then echo "PASS       post_budget"; \
 	  else echo "FAIL       post_budget (see $(BUILD)/budget/run.log)"; exit 1; fi
+	@$(TOP_SIM) +define+MB_TB_BUILD=0 +define+MB_TB_CHAIN_LEN=200 \
+	  $(call sim_seed_arg,1) +TEST=post_budget_repair +IMG_CASES=$(BUILD)/budget/crc +WATCHDOG=3000000 \
+	  > $(BUILD)/budget/repair.log 2>&1; status=$$?; \
+	  grep '^FIGURE budget' $(BUILD)/budget/repair.log; \
+	  if [ $$status -eq 0 ] && grep -q '^TEST PASSED' $(BUILD)/budget/repair.log; then echo "PASS       post_budget_repair"; \
+	  else echo "FAIL       post_budget_repair (see $(BUILD)/budget/repair.log)"; exit 1; fi
 
 # MUTANTS
 mutants:
