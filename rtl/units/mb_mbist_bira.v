@@ -156,39 +156,49 @@ module mb_mbist_bira #(
   // registers and from empty, and stale_q picks one at the end, so its wide fan-out
   // stays off the compare and allocation logic.
   reg [NSUB*2*ROW_W-1:0] sa_row_q;
-  reg [      NSUB*2-1:0] sa_row_en_q;
+  reg [NSUB*2-1:0] sa_row_en_q;
   reg [NSUB*2*BIT_W-1:0] sa_col_q;
-  reg [      NSUB*2-1:0] sa_col_en_q;
-  reg [  NSUB*CNT_W-1:0] sa_cnt_q;
-  reg [        NSUB-1:0] sa_dead_q;
-  reg                    sa_seen_q;
-  reg                    sa_stale_q;
+  reg [NSUB*2-1:0] sa_col_en_q;
+  reg [NSUB*CNT_W-1:0] sa_cnt_q;
+  reg [NSUB-1:0] sa_dead_q;
+  reg sa_seen_q;
+  reg sa_stale_q;
 
   reg [NSUB*2*ROW_W-1:0] sa_row_d;
-  reg [      NSUB*2-1:0] sa_row_en_d;
+  reg [NSUB*2-1:0] sa_row_en_d;
   reg [NSUB*2*BIT_W-1:0] sa_col_d;
-  reg [      NSUB*2-1:0] sa_col_en_d;
-  reg [  NSUB*CNT_W-1:0] sa_cnt_d;
-  reg [        NSUB-1:0] sa_dead_d;
-  reg                    sa_seen_d;
+  reg [NSUB*2-1:0] sa_col_en_d;
+  reg [NSUB*CNT_W-1:0] sa_cnt_d;
+  reg [NSUB-1:0] sa_dead_d;
+  reg sa_seen_d;
 
-  reg [       ROW_W-1:0] cur_row      [0:1];
-  reg [       BIT_W-1:0] cur_col      [0:1];
-  reg [             1:0] cur_row_en;
-  reg [             1:0] cur_col_en;
-  reg [       CNT_W-1:0] cur_cnt;
-  reg                    cur_dead;
-  reg                    cur_done;
-  reg                    cur_lo_cov;
-  reg                    cur_lo2_cov;
-  reg                    cur_row_slot;
-  reg                    cur_col_slot;
-  reg [       ROW_W-1:0] nxt_row      [0:3];  // slot s from the registers at s, from empty at 2 + s
-  reg [       BIT_W-1:0] nxt_col      [0:3];
-  reg [             3:0] nxt_row_en;
-  reg [             3:0] nxt_col_en;
-  reg [       CNT_W-1:0] nxt_cnt      [0:1];
-  reg [             1:0] nxt_dead;
+  reg [ROW_W-1:0] cur_row[0:1];
+  reg [BIT_W-1:0] cur_col[0:1];
+  reg [1:0] cur_row_en;
+  reg [1:0] cur_col_en;
+  reg [CNT_W-1:0] cur_cnt;
+  reg cur_dead;
+  reg cur_done;
+  reg cur_lo_cov;
+  reg cur_lo2_cov;
+  reg cur_row_slot;
+  reg cur_col_slot;
+  reg [CNT_W-1:0] pos_cnt;
+  reg [2:0] pos_ok;  // position p after the count exists
+  reg [2:0] pos_col;  // and takes a column
+  reg row_free;
+  reg col0_free;
+  reg col1_free;
+  reg one_col;  // one more column covers the word
+  reg two_col;  // two more columns cover it
+  reg [1:0] take_row;
+  reg [1:0] take_cols;
+  reg [ROW_W-1:0] nxt_row[0:3];  // slot s from the registers at s, from empty at 2 + s
+  reg [BIT_W-1:0] nxt_col[0:3];
+  reg [3:0] nxt_row_en;
+  reg [3:0] nxt_col_en;
+  reg [CNT_W-1:0] nxt_cnt[0:1];
+  reg [1:0] nxt_dead;
 
   always @(*) begin
     sa_seen_d = (sa_seen_q && !sa_stale_q) || in_valid_q;
@@ -203,8 +213,6 @@ module mb_mbist_bira #(
         cur_col_en = (e == 0) ? sa_col_en_q[2*k+:2] : 2'b00;
         cur_cnt = (e == 0) ? sa_cnt_q[k*CNT_W+:CNT_W] : {CNT_W{1'b0}};
         cur_dead = (e == 0) && sa_dead_q[k];
-        cur_row_slot = 1'b0;
-        cur_col_slot = 1'b0;
 
         // Covered words
         cur_lo_cov  = (cur_col_en[0] && cur_col[0] == in_lo_q) || (cur_col_en[1] && cur_col[1] == in_lo_q);
@@ -215,40 +223,71 @@ module mb_mbist_bira #(
           (in_cnt_q == 2'd2 && cur_lo_cov && cur_lo2_cov) || !in_valid_q;
 
         // Allocation
-        // A word takes at most two columns and a row, so three steps and a last check
-        // for a missing spare cover every case. A slot in use is never written again, so
-        // slots that change in the middle of a memory kill a sub-analyzer instead of
-        // moving one of its spares.
-        for (p = 0; p < 4; p = p + 1) begin
-          if (!cur_done && !cur_dead) begin
-            cur_row_slot = !in_avail_q[0] || cur_row_en[0];
-            cur_col_slot = !in_avail_q[2] || cur_col_en[0];
-            if (cur_cnt >= av_len[k]) begin
-              cur_dead = 1'b1;
-            end else if (!av_seq[k][cur_cnt[1:0]]) begin
-              if (cur_row_en[cur_row_slot]) begin
-                cur_dead = 1'b1;
-              end else begin
-                cur_row[cur_row_slot]    = in_row_q;
-                cur_row_en[cur_row_slot] = 1'b1;
-                cur_cnt                  = cur_cnt + 1'b1;
-                cur_done                 = 1'b1;
-              end
-            end else if (cur_col_en[cur_col_slot]) begin
-              cur_dead = 1'b1;
-            end else begin
-              cur_col[cur_col_slot] = cur_lo_cov ? in_lo2_q : in_lo_q;
-              cur_col_en[cur_col_slot] = 1'b1;
-              if (cur_lo_cov) begin
-                cur_lo2_cov = 1'b1;
-              end else begin
-                cur_lo_cov = 1'b1;
-              end
-              cur_cnt  = cur_cnt + 1'b1;
-              cur_done = (in_cnt_q == 2'd1) || (in_cnt_q == 2'd2 && cur_lo_cov && cur_lo2_cov);
-            end
+        // A word takes at most two columns and then a row, so the steps are unrolled:
+        // the positions of the order at the count and the two after it are looked up
+        // first, and each step only tests whether the one before it went on. A slot in
+        // use is never written again, so slots that change in the middle of a memory
+        // kill a sub-analyzer instead of moving one of its spares.
+        for (p = 0; p < 3; p = p + 1) begin
+          pos_cnt    = cur_cnt + p[CNT_W-1:0];
+          pos_ok[p]  = pos_cnt < av_len[k];
+          pos_col[p] = av_seq[k][pos_cnt[1:0]];
+        end
+        cur_row_slot = !in_avail_q[0] || cur_row_en[0];
+        cur_col_slot = !in_avail_q[2] || cur_col_en[0];
+        row_free     = !cur_row_en[cur_row_slot];
+        col0_free    = !cur_col_en[cur_col_slot];
+        col1_free    = !cur_col_en[1] && !cur_col_slot;
+        one_col      = (in_cnt_q == 2'd1) || (in_cnt_q == 2'd2 && (cur_lo_cov || cur_lo2_cov));
+        two_col      = (in_cnt_q == 2'd1) || (in_cnt_q == 2'd2);
+
+        // step that takes a row, or 3 for none
+        take_row     = 2'd3;
+        take_cols    = 2'd0;
+        if (!cur_done && !cur_dead) begin
+          if (!pos_ok[0]) begin
+            cur_dead = 1'b1;
+          end else if (!pos_col[0]) begin
+            take_row = 2'd0;
+          end else if (!col0_free) begin
+            cur_dead = 1'b1;
+          end else if (one_col) begin
+            take_cols = 2'd1;
+          end else if (!pos_ok[1]) begin
+            take_cols = 2'd1;
+            cur_dead  = 1'b1;
+          end else if (!pos_col[1]) begin
+            take_cols = 2'd1;
+            take_row  = 2'd1;
+          end else if (!col1_free) begin
+            take_cols = 2'd1;
+            cur_dead  = 1'b1;
+          end else if (two_col) begin
+            take_cols = 2'd2;
+          end else if (pos_ok[2] && !pos_col[2]) begin
+            take_cols = 2'd2;
+            take_row  = 2'd2;
+          end else begin
+            take_cols = 2'd2;
+            cur_dead  = 1'b1;
           end
         end
+
+        if (take_row != 2'd3 && !row_free) begin
+          cur_dead = 1'b1;
+        end else if (take_row != 2'd3) begin
+          cur_row[cur_row_slot]    = in_row_q;
+          cur_row_en[cur_row_slot] = 1'b1;
+        end
+        if (take_cols != 2'd0) begin
+          cur_col[cur_col_slot]    = cur_lo_cov ? in_lo2_q : in_lo_q;
+          cur_col_en[cur_col_slot] = 1'b1;
+        end
+        if (take_cols == 2'd2) begin
+          cur_col[1]    = in_lo2_q;
+          cur_col_en[1] = 1'b1;
+        end
+        cur_cnt            = cur_cnt + {1'b0, take_cols} + {2'b00, take_row != 2'd3 && row_free};
 
         nxt_row[2*e]       = cur_row[0];
         nxt_row[2*e+1]     = cur_row[1];
