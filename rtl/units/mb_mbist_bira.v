@@ -346,35 +346,47 @@ module mb_mbist_bira #(
   end
 
   // RESULT
-  // The live sub-analyzer with the fewest spares wins, the lowest order on a tie.
-  reg [         CNT_W-1:0] res_best_cnt;
-  reg [               2:0] res_best;
-  reg                      res_live;
-  reg [`MB_REP_WORD_W-1:0] res_word_d;
+  // The live sub-analyzer with the fewest spares wins, the lowest order on a tie. Every
+  // pair is compared at once and the winner is one-hot, so the choice is a few levels
+  // deep instead of a chain through six compares.
+  reg     [          NSUB-1:0] res_win;
+  reg                          res_live;
+  reg     [         CNT_W-1:0] res_best_cnt;
+  reg     [`MB_REP_WORD_W-1:0] res_word_d;
+  integer                      j;
 
   always @(*) begin
-    res_best_cnt = {CNT_W{1'b1}};
-    res_best     = 3'd0;
-    res_live     = 1'b0;
-    for (k = NSUB - 1; k >= 0; k = k - 1) begin
-      if (!sa_dead_q[k] && sa_cnt_q[k*CNT_W+:CNT_W] <= res_best_cnt) begin
-        res_best_cnt = sa_cnt_q[k*CNT_W+:CNT_W];
-        res_best     = k[2:0];
-        res_live     = 1'b1;
+    res_live = ~&sa_dead_q;
+    for (k = 0; k < NSUB; k = k + 1) begin
+      res_win[k] = !sa_dead_q[k];
+      for (j = 0; j < NSUB; j = j + 1) begin
+        if (j < k && !sa_dead_q[j] && sa_cnt_q[j*CNT_W+:CNT_W] <= sa_cnt_q[k*CNT_W+:CNT_W]) begin
+          res_win[k] = 1'b0;
+        end
+        if (j > k && !sa_dead_q[j] && sa_cnt_q[j*CNT_W+:CNT_W] < sa_cnt_q[k*CNT_W+:CNT_W]) begin
+          res_win[k] = 1'b0;
+        end
       end
     end
 
-    res_word_d = {`MB_REP_WORD_W{1'b0}};
+    res_best_cnt = {CNT_W{1'b0}};
+    res_word_d   = {`MB_REP_WORD_W{1'b0}};
     for (k = 0; k < NSUB; k = k + 1) begin
-      if (res_best == k[2:0]) begin
-        res_word_d[MB_REP_ROW0+:ROW_W] = sa_row_q[(2*k)*ROW_W+:ROW_W] & {ROW_W{sa_row_en_q[2*k]}};
-        res_word_d[MB_REP_ROW0+MB_REP_ROW_W] = sa_row_en_q[2*k];
-        res_word_d[MB_REP_ROW1+:ROW_W] = sa_row_q[(2*k+1)*ROW_W+:ROW_W] & {ROW_W{sa_row_en_q[2*k+1]}};
-        res_word_d[MB_REP_ROW1+MB_REP_ROW_W] = sa_row_en_q[2*k+1];
-        res_word_d[MB_REP_COL0+:BIT_W] = sa_col_q[(2*k)*BIT_W+:BIT_W] & {BIT_W{sa_col_en_q[2*k]}};
-        res_word_d[MB_REP_COL0+BIT_W] = sa_col_en_q[2*k];
-        res_word_d[MB_REP_COL1+:BIT_W] = sa_col_q[(2*k+1)*BIT_W+:BIT_W] & {BIT_W{sa_col_en_q[2*k+1]}};
-        res_word_d[MB_REP_COL1+BIT_W] = sa_col_en_q[2*k+1];
+      if (res_win[k]) begin
+        res_best_cnt = res_best_cnt | sa_cnt_q[k*CNT_W+:CNT_W];
+        res_word_d[MB_REP_ROW0+:ROW_W] = res_word_d[MB_REP_ROW0+:ROW_W] |
+            (sa_row_q[(2*k)*ROW_W+:ROW_W] & {ROW_W{sa_row_en_q[2*k]}});
+        res_word_d[MB_REP_ROW0+MB_REP_ROW_W] = res_word_d[MB_REP_ROW0+MB_REP_ROW_W] | sa_row_en_q[2*k];
+        res_word_d[MB_REP_ROW1+:ROW_W] = res_word_d[MB_REP_ROW1+:ROW_W] |
+            (sa_row_q[(2*k+1)*ROW_W+:ROW_W] & {ROW_W{sa_row_en_q[2*k+1]}});
+        res_word_d[MB_REP_ROW1+MB_REP_ROW_W] = res_word_d[MB_REP_ROW1+MB_REP_ROW_W] |
+            sa_row_en_q[2*k+1];
+        res_word_d[MB_REP_COL0+:BIT_W] = res_word_d[MB_REP_COL0+:BIT_W] |
+            (sa_col_q[(2*k)*BIT_W+:BIT_W] & {BIT_W{sa_col_en_q[2*k]}});
+        res_word_d[MB_REP_COL0+BIT_W] = res_word_d[MB_REP_COL0+BIT_W] | sa_col_en_q[2*k];
+        res_word_d[MB_REP_COL1+:BIT_W] = res_word_d[MB_REP_COL1+:BIT_W] |
+            (sa_col_q[(2*k+1)*BIT_W+:BIT_W] & {BIT_W{sa_col_en_q[2*k+1]}});
+        res_word_d[MB_REP_COL1+BIT_W] = res_word_d[MB_REP_COL1+BIT_W] | sa_col_en_q[2*k+1];
       end
     end
   end
