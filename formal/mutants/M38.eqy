@@ -10,7 +10,11 @@ read_verilog -sv -Irtl/include build/eqy/M38_mb_mbist_rep_load.v
 chparam -set NMEM 2 mb_mbist_rep_load
 prep -top mb_mbist_rep_load
 
+[match mb_mbist_rep_load]
+gold-nomatch fet_word_pad
+gate-nomatch fet_word_pad
+
 [strategy sby]
 use sby
-depth 10
+depth 24
 engine smtbmc yices
