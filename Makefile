@@ -116,7 +116,7 @@ mutants:
 	  $(PYTHON) scripts/mutants.py run
 
 # Mutants shown equivalent instead of killed: each has its proof in formal/mutants/.
-EQUIVALENT_MUTANTS := M21 M38
+EQUIVALENT_MUTANTS := M21
 
 mutants-equiv:
 	@for id in $(EQUIVALENT_MUTANTS); do \

@@ -72,3 +72,11 @@ lint_off -rule WAITCONST -file "rtl/mb_top.v"
 // edge. A nonblocking count would land after that clear and add the edge's
 // request to the quiet window, where the test counts it with the phase before.
 lint_off -rule BLKSEQ -file "dv/tests/test_hung.svh" -lines 78-84
+
+// The repair latches and chain of a macro have no reset on the chip. The
+// model starts them empty, so a memory without a load behaves unrepaired.
+lint_off -rule PROCASSINIT -file "dv/bfm/mb_sram_bfm.sv"
+
+// The chain checker keeps the bits of a load in queues that it pushes and
+// compares in the same cycle.
+lint_off -rule BLKSEQ -file "dv/checkers/tb_rep_chain_chk.sv"

@@ -81,7 +81,7 @@ module mb_sram_bfm #(
   always @(posedge clk) begin
     if (rep_upd === 1'b1) begin
       rep_active <= rep_chain;
-      rep_updates++;
+      rep_updates <= rep_updates + 1;
       if ($isunknown(rep_chain)) $error("sram %m: update with an unknown repair word %h", rep_chain);
     end
     if (rep_shift === 1'b1) rep_chain <= {rep_chain[REP_W-2:0], rep_si};

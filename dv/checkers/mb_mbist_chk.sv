@@ -71,7 +71,7 @@ module mb_mbist_chk #(
   logic [NGRP-1:0] evt_late;
   always_comb begin
     for (int g = 0; g < NGRP; g++) begin
-      evt_late[g] = evt_valid[g] && !own[evt_mem[4*g+:4]];
+      evt_late[g] = evt_valid[g] && !own[int'(evt_mem[4*g+:4])];
     end
   end
 

@@ -294,8 +294,8 @@ module tb_top;
   assign rep_sdi = rep_link[MB_NMEM];
 
   always @(posedge clk) begin
-    if (rep_upd === 1'b1) rep_updates++;
-    if (rep_shift === 1'b1) rep_shifts++;
+    if (rep_upd === 1'b1) rep_updates <= rep_updates + 1;
+    if (rep_shift === 1'b1) rep_shifts <= rep_shifts + 1;
   end
 
   for (genvar m = 0; m < MB_NMEM; m++) begin : g_mem

@@ -609,7 +609,7 @@ always @(posedge clk) begin
     if (rep_shift === 1'b1 && rep_shift_seen !== 1'b1) rep_load_starts.push_back(cycle - rep_trace_from);
     if (adc_start === 1'b1 && adc_chan === 3'd0) rep_rail0_starts.push_back(cycle - rep_trace_from);
   end
-  rep_shift_seen = rep_shift;
+  rep_shift_seen <= rep_shift;
 end
 
 // rep_cut_setup(kind, m, other): the flow with a retry, before the key
@@ -820,7 +820,7 @@ endtask
 int unsigned rep_ready_in_shift;
 
 always @(posedge clk) begin
-  if (rep_shift === 1'b1 && (fn_ready & fn_valid) != 0) rep_ready_in_shift++;
+  if (rep_shift === 1'b1 && (fn_ready & fn_valid) != 0) rep_ready_in_shift <= rep_ready_in_shift + 1;
 end
 
 task automatic test_rep_fn_load();

@@ -140,8 +140,8 @@ function automatic int rep_uncovered(input rep_region_t region, input logic [41:
   logic [63:0] columns;
   int left;
   columns = '0;
-  if (word[MB_REP_COL0+7] && word[MB_REP_COL0+:7] < 64) columns[word[MB_REP_COL0+:7]] = 1'b1;
-  if (word[MB_REP_COL1+7] && word[MB_REP_COL1+:7] < 64) columns[word[MB_REP_COL1+:7]] = 1'b1;
+  if (word[MB_REP_COL0+7] && word[MB_REP_COL0+:7] < 64) columns[6'(word[MB_REP_COL0+:7])] = 1'b1;
+  if (word[MB_REP_COL1+7] && word[MB_REP_COL1+:7] < 64) columns[6'(word[MB_REP_COL1+:7])] = 1'b1;
   left = 0;
   for (int a = 0; a < 4096; a++) begin
     int row;
@@ -455,16 +455,16 @@ task automatic rep_flow(input string what, input logic [15:0] mem_en,
     rd(FLT_COUNT0 + 16'(4 * (MB_SRC_MEM / 4)), data);
     check_eq({what, ": MEM events"}, data[8*(MB_SRC_MEM%4)+:8], unrepairable);
     rd(FLT_FIRST, first);
-    first_code = (rep_verdicts[first[23:16]].state == MB_REP_SPARE) ? MB_CODE_MEM_SPARE :
+    first_code = (rep_verdicts[int'(first[19:16])].state == MB_REP_SPARE) ? MB_CODE_MEM_SPARE :
         MB_CODE_MEM_UNREP;
     // a budget skip may come first
     if (first[3:0] == 4'(MB_SRC_MEM_CFG)) begin
-      check(first[31] && first[15:8] == MB_CODE_MEM_BUDGET && skipped[first[23:16]], $sformatf(
+      check(first[31] && first[15:8] == MB_CODE_MEM_BUDGET && skipped[first[19:16]], $sformatf(
             "%s: flt FIRST %h is not the event of a skipped memory", what, first));
     end else begin
       check(first[31] && first[3:0] == 4'(MB_SRC_MEM) && first[15:8] == first_code &&
-            rep_verdicts[first[23:16]].state inside {MB_REP_UNREP, MB_REP_SPARE} &&
-            mem_en[first[23:16]] && !skipped[first[23:16]], $sformatf(
+            rep_verdicts[int'(first[19:16])].state inside {MB_REP_UNREP, MB_REP_SPARE} &&
+            mem_en[first[19:16]] && !skipped[first[19:16]], $sformatf(
             "%s: flt FIRST %h is not the event of an unrepairable memory", what, first));
     end
   end
