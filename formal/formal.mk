@@ -54,11 +54,13 @@ formal-sim:
 	if [ $$fail -ne 0 ]; then echo "formal-sim: $$fail wrappers failed"; exit 1; fi
 
 # EQUIVALENCE OF REWRITES
-# Each script of formal/equiv proves a unit of the working tree equal to the
-# same unit at EQUIV_BASE, the last commit before the rewrites. The scripts
-# read the old sources from gold/ and the new ones from rtl/, both set up in
-# EQUIV_DIR. Only a run that ends in a pass counts.
+# Each script of formal/equiv proves a unit at EQUIV_HEAD, the last commit of
+# the behaviour-neutral rewrites, equal to the same unit at EQUIV_BASE, the
+# last commit before them. Both sides are exported from git into gold/ and
+# rtl/ of EQUIV_DIR, so the proofs still run after later changes. Only a run
+# that ends in a pass counts.
 EQUIV_BASE ?= 8b5aef7c1e23014057da9565576194bda6f15cee
+EQUIV_HEAD ?= c65f0ae94a0c143363afb9bf13241d7dbc744f2a
 EQUIV_DIR ?= $(BUILD)/equiv
 EQUIV_RUNS ?= $(basename $(notdir $(wildcard formal/equiv/*.eqy)))
 EQUIV_JOBS ?= 4
@@ -69,7 +71,8 @@ equiv:
 	@set -u; rm -rf $(EQUIV_DIR); mkdir -p $(EQUIV_DIR)/gold; \
 	{ git archive -o $(EQUIV_DIR)/gold.tar $(EQUIV_BASE) rtl && tar -xf $(EQUIV_DIR)/gold.tar -C $(EQUIV_DIR)/gold; } \
 	  || { echo "equiv: cannot export rtl/ at $(EQUIV_BASE)"; exit 1; }; \
-	ln -s $(CURDIR)/rtl $(EQUIV_DIR)/rtl; fail=0; \
+	{ git archive -o $(EQUIV_DIR)/gate.tar $(EQUIV_HEAD) rtl && tar -xf $(EQUIV_DIR)/gate.tar -C $(EQUIV_DIR); } \
+	  || { echo "equiv: cannot export rtl/ at $(EQUIV_HEAD)"; exit 1; }; fail=0; \
 	for run in $(EQUIV_RUNS); do \
 	  start=$$(date +%s); \
 	  ( cd $(EQUIV_DIR) && eqy -j $(EQUIV_JOBS) -f $(CURDIR)/formal/equiv/$$run.eqy -d $$run > $$run.log 2>&1 ); \
