@@ -997,6 +997,10 @@ task automatic test_clk_warm_order();
   chan_early = 1'b0;
   fallback_early = 1'b0;
   done_early = 1'b0;
+`ifdef MB_TB_GATE
+  // The internal reset and the handshake are inside the RTL.
+  $fatal(1, "clk_warm_order looks inside the RTL and does not run on a netlist");
+`else
   fork
     warm_reset(6, 12);
     while (!entered) begin
@@ -1010,6 +1014,7 @@ task automatic test_clk_warm_order();
       end
     end
   join
+`endif
   check(!chan_early, "warm order: handshake cleared before the internal reset");
   check(!fallback_early, "warm order: fallback_req_o rose before the internal reset");
   check(!done_early, "warm order: CLK stage ended before the internal reset");
