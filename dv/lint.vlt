@@ -80,3 +80,7 @@ lint_off -rule PROCASSINIT -file "dv/bfm/mb_sram_bfm.sv"
 // The chain checker keeps the bits of a load in queues that it pushes and
 // compares in the same cycle.
 lint_off -rule BLKSEQ -file "dv/checkers/tb_rep_chain_chk.sv"
+
+// The interrupt's rise is stamped in the cycle the test waits on, and the
+// test reads the stamp at that same edge.
+lint_off -rule BLKSEQ -file "dv/tests/test_lbist_ctrl.svh" -lines 365-366

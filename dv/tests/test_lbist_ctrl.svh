@@ -362,8 +362,8 @@ longint lbt_irq_rise;
 logic   lbt_prev_irq;
 
 always @(posedge clk) begin
-  if (irq === 1'b1 && lbt_prev_irq !== 1'b1) lbt_irq_rise <= cycle;
-  lbt_prev_irq <= irq;
+  if (irq === 1'b1 && lbt_prev_irq !== 1'b1) lbt_irq_rise = cycle;
+  lbt_prev_irq = irq;
 end
 
 task automatic test_lbist_exit_stop();
