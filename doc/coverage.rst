@@ -19,7 +19,7 @@ cover point of the test plan was never hit.
 How we build and run
 ~~~~~~~~~~~~~~~~~~~~
 
-Every testbench (``tb_top``, ``tb_lbist`` and ``tb_mbist``) gets one
+Every testbench (``tb_top``, ``tb_lbist``, ``tb_mbist``, ``tb_bira`` and ``tb_rep``) gets one
 model per build, shared by all of its runs. The test is chosen by
 ``+TEST`` and the scan chains by ``+CHAIN_LEN`` and ``+PLAIN_CHAINS``,
 so no run needs a model of its own. ``make check`` runs ``make coverage``
