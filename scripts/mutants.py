@@ -200,7 +200,7 @@ def run_one(sim, seed_fmt, work, spec, timeout):
         # A unit testbench: unit/NAME:BUILD[:PLUSARGS], run by the command in UNIT_CMD.
         fields = spec[5:].split(":")
         name, build_no, extra = (fields + ["0", ""][len(fields) - 1:])[:3]
-        command = os.environ["UNIT_CMD"].format(name=name, build=build_no)
+        command = os.environ["UNIT_CMD"].replace("{name}", name).replace("{build}", build_no)
         command += " " + extra.replace(",", " ")
         start_mark, fail_mark = "tb_%s: start" % name, "FAIL"
     else:
