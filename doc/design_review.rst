@@ -405,7 +405,7 @@ specification answers, each with the test that shows the fix.
      - The worst flow is bounded at four Marches per lane and four loads
        of ``2 * 42 * NMEM`` shifts each, and the reset value of
        ``WDOG2`` is 786,432. In the reference configuration the MEM stage
-       of that flow took 661,156 cycles and the POST 2,382,524, under
+       of that flow took 661,156 cycles and the POST 2,382,527, under
        the 2,500,000-cycle budget.
      - ``post_budget_repair``
    * - RP2
