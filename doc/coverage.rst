@@ -387,12 +387,10 @@ Results
 ~~~~~~~
 
 One full ``make coverage`` of both builds, with the whole list and the
-unit runs started from a random state, gave the figures below. All 237
-runs passed, and no known failure was listed. The eight exclusions
-matched 70 points. The whole target took 19.6 minutes on the 8-core
-machine while a layout run shared it (load average 8 to 13): 5,678 s of
-CPU, of which the two ``tb_top`` compiles took 3,695 s and the runs
-1,202 s. The longest run took 197 s.
+unit runs started from a random state, gave the figures below, as part of
+``make check`` through ``.ci/run`` on a clean clone for release 1.1. All
+319 runs passed in 710 s on 8 jobs (4,297 s of CPU), and no known failure
+was listed. The longest run took 310 s.
 
 .. list-table::
    :header-rows: 1
@@ -403,23 +401,31 @@ CPU, of which the two ``tb_top`` compiles took 3,695 s and the runs
      - Branches
      - Test-plan bins hit
    * - Build 0
-     - 1,734/1,743, 99.5 %
-     - 1,271/1,297, 98.0 %
+     - 2,032/2,050, 99.1 %
+     - 1,471/1,499, 98.1 %
      -
    * - Build 1
-     - 1,608/1,639, 98.1 %
-     - 1,136/1,192, 95.3 %
+     - 1,916/1,948, 98.4 %
+     - 1,341/1,399, 95.9 %
      -
    * - Merged
-     - 1,738/1,743, 99.7 %
-     - 1,280/1,297, 98.7 %
-     - 38/38
+     - 2,036/2,050, 99.3 %
+     - 1,480/1,499, 98.7 %
+     - 50/50
 
-All 11 cover properties of the checkers were hit. The points still
-missed are single lines and branches spread over the units. The largest
-is a stop in the one reference-clock cycle after a commit at a window
-boundary of the clock monitor (``mb_clk_core``, three points), which no
-port shows.
+All 19 cover properties of the checkers were hit. The repair units
+(``mb_mbist_bira``, ``mb_mbist_rep``, ``mb_mbist_rep_load``) are covered
+whole, and the repair flow (``mb_mbist_flow``) to 94.2 % of its lines and
+97.6 % of its branches. Its misses are stops that land in the cycles
+between two steps. The other points still missed are single lines and
+branches spread over the units. The largest is a stop in the one
+reference-clock cycle after a commit at a window boundary of the clock
+monitor (``mb_clk_core``, three points), which no port shows.
+
+The default arm of the clock monitor core's run state was excluded as
+unreachable until this run reached it from a random start, so the
+exclusion was dropped. We have not traced which run enters the unused
+code. The arm returns it to idle.
 
 Testbench changes for Verilator
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
