@@ -6,8 +6,10 @@ PNR := laypnr
 EQV := eqcheck
 
 # SIMULATION
-# $(call sim_cmd,FILE_ARGS,TOP): compile and run in one step, four-state
-sim_cmd = $(SIM) sim --timescale 1ns/1ps --cache $(BUILD)/simcache$${SIM_SLOT:-} $(1) --top $(2)
+# $(call sim_cmd,FILE_ARGS,TOP): compile and run in one step, four-state.
+# One thread a run for the build and the simulation, as make already runs
+# one per job slot.
+sim_cmd = $(SIM) sim --timescale 1ns/1ps --threads 1 --build-threads 1 --cache $(BUILD)/simcache$${SIM_SLOT:-} $(1) --top $(2)
 sim_seed_arg = --seed $(1)
 sim_param_arg = -G $(1)
 sim_xstart_arg = --two-state=random:$(1) --two-state-module mb_top
