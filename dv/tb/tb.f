@@ -2,6 +2,7 @@
 +incdir+dv/tests
 +incdir+dv/model
 dv/model/mb_tlm.sv
+dv/tb/tb_print.sv
 dv/bfm/mb_apb_master.sv
 dv/bfm/mb_ahb_mem_bfm.sv
 dv/bfm/mb_adc_bfm.sv

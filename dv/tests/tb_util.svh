@@ -58,26 +58,32 @@ int unsigned tb_checks;
 
 task automatic fail(input string msg);
   tb_errors++;
-  $display("ERROR: [%0d] %s", cycle, msg);
+  tb_print_pkg::tb_print::error(cycle, msg);
 endtask
 
 task automatic check(input bit ok, input string msg);
   tb_checks++;
-  if (!ok) fail(msg);
+  if (!ok) begin
+    tb_errors++;
+    tb_print_pkg::tb_print::error(cycle, msg);
+  end
 endtask
 
 task automatic check_eq(input string what, input logic [31:0] got, input logic [31:0] expected);
   tb_checks++;
-  if (got !== expected) fail($sformatf("%s: got 0x%08h, expected 0x%08h", what, got, expected));
+  if (got !== expected) begin
+    tb_errors++;
+    tb_print_pkg::tb_print::mismatch(cycle, what, got, expected);
+  end
 endtask
 
 task automatic note(input string msg);
-  $display("tb: [%0d] %s", cycle, msg);
+  tb_print_pkg::tb_print::note(cycle, msg);
 endtask
 
 // figure(name, value): a measured figure, one line each, for the report
 task automatic figure(input string name, input longint value);
-  $display("FIGURE %s = %0d", name, value);
+  tb_print_pkg::tb_print::figure(name, value);
 endtask
 
 task automatic clocks(input int unsigned n);
