@@ -3,6 +3,8 @@
 BUILD ?= build
 PYTHON ?= python3
 PYTHON_RUN = $(if $(findstring /,$(PYTHON)),$(abspath $(PYTHON)),$(PYTHON))
+JOBS ?= $(shell nproc)
+RESULTS = $(BUILD)/results
 export BUILD
 
 include tools/flow.mk
@@ -17,9 +19,86 @@ KNOWN_FAIL := dv/tests/known_fail.txt
 BUILDS := 0 1
 TOP_SIM = $(call sim_cmd,-f $(RTL_LIST) -f $(TB_LIST),tb_top) +PYTHON=$(PYTHON_RUN)
 
-.PHONY: check lint lint-tb elab test unit budget mutants mutants-equiv synth gate pnr pnr-top golden fault-coverage clean
+.PHONY: check check-runs lint lint-tb elab test unit budget mutants mutants-equiv synth gate pnr pnr-top \
+  golden fault-coverage run-times clean
 
-check: lint lint-tb elab test unit budget formal formal-sim mutants coverage
+# CHECK
+# Every run of the steps below is a target of one parallel make of JOBS jobs,
+# the simulator models first and then the runs, longest first by the CPU
+# times of RUN_TIMES. Each top-level test runs once, in Verilator with
+# coverage, and that run gives its verdict. Tests whose names match
+# FOUR_STATE_TESTS (reset, X start and warm reset) also run in the
+# four-state simulator. Each step's verdict is printed after all runs, and
+# a summary names every failed step and run with the end of its log.
+RUN_TIMES := dv/tests/run_times.txt
+FOUR_STATE_TESTS := reset|xstart|warm
+STATIC := lint elab lint-tb
+STEPS := static models test unit budget formal formal-sim mutants
+
+# RUN LIST
+# Read before the rules below, which name the runs in their prerequisites.
+$(BUILD)/runs.mk: FORCE
+	@mkdir -p $(@D)
+	@$(PYTHON) scripts/runs.py rules --out $@.new --list $(TEST_LIST) --units "$(UNIT_RUNS)" \
+	  --groups "$(COV_GROUPS)" --builds "$(COV_BUILDS)" --four-state '$(FOUR_STATE_TESTS)' \
+	  --mutants dv/mutants/table.csv --times $(RUN_TIMES) \
+	  --others "$(addprefix budget/,$(BUDGET_RUNS)) $(addprefix proof/,$(FORMAL_NAMES)) $(addprefix fsim/,$(FORMAL_SIMS))"
+	@if cmp -s $@.new $@; then rm $@.new; else mv $@.new $@; fi
+
+# A make called by a run (a static check, the coverage report) reads no
+# run list, so that parallel makes never write it at once.
+ifeq ($(filter clean,$(MAKECMDGOALS))$(SKIP_RUNS),)
+include $(BUILD)/runs.mk
+endif
+
+check: RUN_LABEL = coverage report
+check:
+	@rm -rf $(RESULTS) $(COV_DIR)/data $(COV_DIR)/log $(COV_DIR)/run
+	@+$(MAKE) --no-print-directory -k -j$(JOBS) -O check-runs; \
+	  $(foreach step,$(STEPS),$(call step_verdict,$(step)) --quiet --record $(RESULTS)/steps/$(step);) \
+	  $(PYTHON) scripts/runs.py times --out $(RESULTS)/times.txt $(RESULTS_ALL) > /dev/null; \
+	  $(call run_one,report/coverage,$(COV_DIR)/report.log,--passed 'target .* met',\
+	    $(MAKE) --no-print-directory SKIP_RUNS=1 coverage-report); \
+	  tail -n +2 $(COV_DIR)/report.log; \
+	  $(call step_verdict,coverage) --quiet --record $(RESULTS)/steps/coverage > /dev/null; \
+	  $(PYTHON) scripts/runs.py report $(addprefix $(RESULTS)/steps/,$(STEPS) coverage)
+
+check-runs: $(RESULTS_static) $(RESULTS_models) $(addprefix $(RESULTS)/,$(RUNS_ORDER))
+
+# $(call step_verdict,STEP): the verdicts of a step's runs, failing on a
+# failed run or one without a result
+step_verdict = $(PYTHON) scripts/runs.py summary --step $(1) $(RESULTS_$(1))
+
+# $(call run_step,STEP): a step run alone, with its models
+define run_step
+@rm -f $(RESULTS_$(1))
+@+$(MAKE) --no-print-directory -k -j$(JOBS) -O $(RESULTS_$(1)); $(call step_verdict,$(1)) --quiet
+endef
+
+# Refreshes RUN_TIMES from the runs of the last make check.
+run-times:
+	@$(PYTHON) scripts/runs.py times --out $(RUN_TIMES) $(RESULTS_ALL)
+
+RESULTS_static = $(addprefix $(RESULTS)/static/,$(STATIC))
+RESULTS_models = $(addprefix $(RESULTS)/model/,runtime $(COV_MODELS))
+RESULTS_coverage = $(RESULTS)/report/coverage
+RESULTS_test = $(addprefix $(RESULTS)/,$(RUNS_SIM) $(RUNS_FOUR))
+RESULTS_unit = $(addprefix $(RESULTS)/,$(RUNS_UNIT))
+RESULTS_budget = $(addprefix $(RESULTS)/budget/,$(BUDGET_RUNS))
+RESULTS_formal = $(addprefix $(RESULTS)/proof/,$(FORMAL_NAMES))
+RESULTS_formal-sim = $(addprefix $(RESULTS)/fsim/,$(FORMAL_SIMS))
+RESULTS_mutants = $(addprefix $(RESULTS)/,$(RUNS_MUTANT))
+RESULTS_ALL = $(foreach step,$(STEPS),$(RESULTS_$(step)))
+
+# $(call run_one,ITEM,LOG,ARGUMENTS,COMMAND): one run and its verdict in $(RESULTS)/ITEM
+run_one = $(PYTHON) scripts/runs.py one --item $(1) --label '$(RUN_LABEL)' --result $(RESULTS)/$(1) \
+  --log $(2) --slots $(BUILD)/slots --jobs $(JOBS) $(3) '$(4)'
+
+# STATIC CHECKS
+# In make check each static check is a run of its own, with its log.
+$(RESULTS_static): RUN_LABEL = $(notdir $@)
+$(RESULTS)/static/%: FORCE
+	@$(call run_one,static/$*,$(BUILD)/static/$*.log,,$(MAKE) --no-print-directory SKIP_RUNS=1 $*)
 
 # LINT
 lint:
@@ -65,8 +144,16 @@ elab:
 
 # TESTS
 test:
-	@SIM_CMD='$(TOP_SIM)' SIM_SEED_FMT='$(call sim_seed_arg,%s)' \
-	  scripts/regress.sh $(TEST_LIST) $(KNOWN_FAIL)
+	$(call run_step,test)
+
+$(RESULTS)/sim/%: FORCE
+	@mkdir -p $(COV_DIR)/data/b$(RUN_BUILD) $(COV_DIR)/run/$*
+	@$(call run_one,sim/$*,$(COV_DIR)/log/$*.log,--passed '^TEST PASSED' --name $(RUN_NAME) --known $(KNOWN_FAIL) \
+	  --data $(call cov_data,$*),$(call cov_run_cmd,$*))
+
+$(RESULTS)/four/%: FORCE
+	@$(call run_one,four/$*,$(BUILD)/test/$*.log,--passed '^TEST PASSED' --name $(RUN_NAME) --known $(KNOWN_FAIL),\
+	  $(TOP_SIM) +define+MB_TB_BUILD=$(RUN_BUILD) $(RUN_EXTRA) $(call sim_seed_arg,$(RUN_SEED)) +SEED=$(RUN_SEED) +TEST=$(RUN_NAME))
 
 # UNIT TESTBENCHES (name:top:build[:plusargs separated by commas])
 LBIST_CASES := dv/tests/cases/lbist
@@ -78,42 +165,45 @@ UNIT_RUNS := mbist:tb_mbist:0 mbist:tb_mbist:1 bira:tb_bira:0 bira:tb_bira:1 rep
   lbist:tb_lbist:0:+case=$(LBIST_CASES)/short_l16_prod_lo3_sa1.txt,+inject_prod_lo3_sa1
 
 unit:
-	@mkdir -p $(BUILD)/unit
-	@n=0; for run in $(UNIT_RUNS); do \
-	  n=$$((n + 1)); \
-	  set -- $$(echo $$run | tr ':' ' '); \
-	  log=$(BUILD)/unit/$$1.$$n.log; \
-	  $(call sim_cmd,-f dv/unit/$$1/files.f,$$2) $(call sim_param_arg,BUILD=$$3) $(call sim_seed_arg,1) \
-	    $$(echo "$${4:-}" | tr ',' ' ') > $$log 2>&1; \
-	  if [ $$? -eq 0 ] && grep -q -E "^(PASS $$2|$$2: PASS)" $$log; then echo "PASS       $$2 build $$3 $${4:-}"; \
-	  else echo "FAIL       $$2 build $$3 $${4:-} (see $$log)"; exit 1; fi; \
-	done
+	$(call run_step,unit)
+
+$(RESULTS)/unit/%: FORCE
+	@mkdir -p $(COV_DIR)/data/b$(RUN_BUILD) $(COV_DIR)/run/$*
+	@$(call run_one,unit/$*,$(COV_DIR)/log/$*.log,--passed '^(PASS $(RUN_NAME)|$(RUN_NAME): PASS)' \
+	  --name $(RUN_NAME) --known $(KNOWN_FAIL) --data $(call cov_data,$*),$(call cov_run_cmd,$*))
 
 # POWER-ON BUDGET
 # The large build in the reference configuration: 200-flop chains, the reset
 # program, sixteen memories, a 1 MiB image with one wait state. The second run
 # repairs and retries every memory, the worst repair flow.
+BUDGET_RUNS := post_budget post_budget_repair
+
 budget:
-	@mkdir -p $(BUILD)/budget
-	@$(PYTHON) dv/model/crc_cases.py --reference --out $(BUILD)/budget/crc > /dev/null
-	@$(TOP_SIM) +define+MB_TB_BUILD=0 +define+MB_TB_CHAIN_LEN=200 \
-	  $(call sim_seed_arg,1) +TEST=post_budget +IMG_CASES=$(BUILD)/budget/crc +WATCHDOG=3000000 \
-	  > $(BUILD)/budget/run.log 2>&1; status=$$?; \
-	  grep '^FIGURE budget' $(BUILD)/budget/run.log; \
-	  if [ $$status -eq 0 ] && grep -q '^TEST PASSED' $(BUILD)/budget/run.log; then echo "PASS       post_budget"; \
-	  else echo "FAIL       post_budget (see $(BUILD)/budget/run.log)"; exit 1; fi
-	@$(TOP_SIM) +define+MB_TB_BUILD=0 +define+MB_TB_CHAIN_LEN=200 \
-	  $(call sim_seed_arg,1) +TEST=post_budget_repair +IMG_CASES=$(BUILD)/budget/crc +WATCHDOG=3000000 \
-	  > $(BUILD)/budget/repair.log 2>&1; status=$$?; \
-	  grep '^FIGURE budget' $(BUILD)/budget/repair.log; \
-	  if [ $$status -eq 0 ] && grep -q '^TEST PASSED' $(BUILD)/budget/repair.log; then echo "PASS       post_budget_repair"; \
-	  else echo "FAIL       post_budget_repair (see $(BUILD)/budget/repair.log)"; exit 1; fi
+	$(call run_step,budget)
+
+$(BUILD)/budget/crc:
+	@mkdir -p $(@D)
+	@$(PYTHON) dv/model/crc_cases.py --reference --out $@ > /dev/null
+
+$(addprefix $(RESULTS)/budget/,$(BUDGET_RUNS)): RUN_LABEL = $(notdir $@)
+$(RESULTS)/budget/%: $(BUILD)/budget/crc FORCE
+	@$(call run_one,budget/$*,$(BUILD)/budget/$*.log,--passed '^TEST PASSED' --show '^FIGURE budget',\
+	  $(TOP_SIM) +define+MB_TB_BUILD=0 +define+MB_TB_CHAIN_LEN=200 $(call sim_seed_arg,1) +TEST=$* \
+	  +IMG_CASES=$(BUILD)/budget/crc +WATCHDOG=3000000)
 
 # MUTANTS
+# Each mutant builds and runs its killing test in a copy of rtl/ of its own.
 mutants:
-	@SIM_CMD='$(TOP_SIM)' SIM_SEED_FMT='$(call sim_seed_arg,%s)' \
-	  UNIT_CMD='$(call sim_cmd,-f dv/unit/{name}/files.f,tb_{name}) $(call sim_param_arg,BUILD={build}) $(call sim_seed_arg,1)' \
-	  $(PYTHON) scripts/mutants.py run
+	$(call run_step,mutants)
+
+$(RESULTS)/mutant/%: export SIM_CMD = $(TOP_SIM)
+$(RESULTS)/mutant/%: export SIM_SEED_FMT = $(call sim_seed_arg,%s)
+$(RESULTS)/mutant/%: export UNIT_CMD = $(call sim_cmd,-f dv/unit/{name}/files.f,tb_{name}) \
+  $(call sim_param_arg,BUILD={build}) $(call sim_seed_arg,1)
+$(RESULTS)/mutant/%: RUN_LABEL = mutant $*
+$(RESULTS)/mutant/%: FORCE
+	@mkdir -p $(BUILD)/mutants
+	@$(call run_one,mutant/$*,$(BUILD)/mutants/$*.log,--show '^$* ',$(PYTHON) scripts/mutants.py run $*)
 
 # Mutants shown equivalent instead of killed: each has its proof in formal/mutants/.
 EQUIVALENT_MUTANTS := M21

@@ -9,11 +9,12 @@ tells how well the logic self-test's patterns test a real datapath.
 Line and branch coverage of the RTL
 -----------------------------------
 
-``make coverage`` builds the testbenches in Verilator with line and
-branch coverage, runs the whole regression list of both builds and the
-unit runs of ``make unit``, merges the results and checks them. It fails
-when any run fails that is not a known failure, when lines or branches of
-``rtl/`` are below 90 %, when an exclusion matches nothing, or when a
+The test and unit runs of ``make check`` are the coverage runs. Each
+runs once in Verilator with line and branch coverage and gives its own
+verdict. ``make coverage`` merges the data of the runs that passed and
+checks it, and when it is run alone it makes those runs first. It fails
+when any run fails that is not a known failure, when lines or branches
+of ``rtl/`` are below 90 %, when an exclusion matches nothing, or when a
 cover point of the test plan was never hit.
 
 How we build and run
@@ -22,13 +23,13 @@ How we build and run
 Every testbench (``tb_top``, ``tb_lbist``, ``tb_mbist``, ``tb_bira`` and ``tb_rep``) gets one
 model per build, shared by all of its runs. The test is chosen by
 ``+TEST`` and the scan chains by ``+CHAIN_LEN`` and ``+PLAIN_CHAINS``,
-so no run needs a model of its own. ``make check`` runs ``make coverage``
-after its other steps.
+so no run needs a model of its own. ``make test``, ``make unit`` and
+``make coverage`` share the models of one build folder.
 
-- Models are verilated one at a time, and the C++ compile of each model
-  overlaps the next verilation in the job slots of one make.
+- Models are verilated in parallel, and the C++ compiles of all models
+  share the job slots of the one make of ``make check``.
   ``COV_LOCK`` can name a lock file that other builds on the same machine
-  take too.
+  take for their verilations too.
 - A model is verilated again only when a source or its Verilator command
   changes, and compiled again only when the compiler options change. The
   command and the options are kept in stamp files beside the model.
@@ -43,8 +44,8 @@ after its other steps.
   start-up, and they are compiled at ``-O0`` (``COV_OPT_SLOW``).
   ``COV_OPT_<model>`` sets the level of one model, and ``tb_lbist.b0`` is
   compiled at ``-O0``.
-- Runs go ``nproc`` at a time (``COV_JOBS``), the longest first by the
-  CPU times of the previous run. Each starts from a random state
+- Runs go ``JOBS`` at a time, the longest first by the CPU times in
+  ``dv/tests/run_times.txt``. Each starts from a random state
   (``--x-initial unique`` with ``+verilator+rand+reset+2``), seeded by
   the seed of its list line.
 - The testbench's own code carries no counters
@@ -53,7 +54,8 @@ after its other steps.
 - Every step records its wall time, CPU time and peak memory from the
   resource usage of its own process. The figures of a model's
   verilation and compile go to ``model_log/*.time`` in the coverage
-  folder, and those of a run to the end of its log and to ``times.txt``.
+  folder. Those of a run go to its result in ``results/`` of the build
+  folder, and ``make check`` gathers them in ``results/times.txt``.
 
 ``COV_GROUPS`` can still split ``tb_top`` into groups of tests, each
 named with the dispatch files it takes its tests from, for a machine with
@@ -114,8 +116,11 @@ Exclusions
 ~~~~~~~~~~
 
 ``dv/coverage/exclusions.txt`` holds one exclusion per line, in the form
-``FILE:LINE[-LAST] KIND REASON`` with ``KIND`` one of ``line``,
-``branch`` or ``any``. Each names logic that no test can reach, with the
+``FILE:/TEXT/[+N] KIND REASON`` with ``KIND`` one of ``line``,
+``branch`` or ``any``. ``TEXT`` must appear on exactly one line of the
+file, and the exclusion covers that line and the ``N`` after it, so it
+moves with its code when lines above it change. The form
+``FILE:LINE[-LAST]`` is read as well. Each names logic that no test can reach, with the
 reason: functions that only form parameters at elaboration, and the
 default arms of state registers for codes that no run enters. The report
 fails on an exclusion that matches no point, and on one that covers a
@@ -163,7 +168,7 @@ Figures
 ~~~~~~~
 
 We measured every step of ``make coverage`` of both builds with
-``COV_JOBS=6`` on the 8-core build machine, which was shared with other
+six jobs on the 8-core build machine, which was shared with other
 users at the time. Wall times therefore stretch with the load average, and
 the CPU times compare better. The verilation of ``tb_top.b0`` and
 ``tb_mbist.b0`` includes a wait for the lock that another build held. The
@@ -342,46 +347,61 @@ and gains it back over the runs of its build.
 Time of the check target
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make check`` runs ``make coverage`` after ``lint``, ``elab``, ``test``,
-``unit``, ``budget``, ``formal``, ``formal-sim`` and ``mutants``, which
-took 11 minutes in CI. We estimate ``make coverage`` on a clean clone from
-the CPU times above. The verilations run one after another and the
-compiles fill the job slots behind them, so the models take about the
-first verilation plus the remaining CPU time shared over the cores. The
-runs take their CPU time over the cores, but no less than the longest run.
+``make check`` used to run its steps one after another and every
+top-level test and unit run twice, once in the four-state simulator for
+its verdict and once in Verilator for its coverage. Each now runs once,
+in Verilator, and every run is a job of one parallel make (see the
+README). We measured the steps of the old flow with 6 jobs on six cores
+that other users shared at a load of 1 to 40, and the new flow with
+``JOBS=2`` on two cores of its own, so the CPU times compare better than
+the wall times.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 50 16 16
 
    * - Step
-     - 8 cores
-     - 4 cores
-   * - Models
-     - 11 min
-     - 20 min
-   * - Runs
-     - 3 min
-     - 5 min
-   * - Merge and report
-     - under 1 min
-     - under 1 min
-   * - ``make coverage``
-     - 14 min
-     - 25 min
-   * - ``make check``
-     - about 25 min
-     - about 36 min
+     - CPU before
+     - CPU after
+   * - ``lint``, ``lint-tb`` and ``elab``
+     - 183 s
+     - 183 s
+   * - Four-state simulator, top-level tests
+     - 2,344 s (306 runs)
+     - 179 s (30 runs)
+   * - Four-state simulator, unit runs
+     - 35 s (13 runs)
+     -
+   * - Verilation and compile of the 10 Verilator models
+     - 4,438 s
+     - 4,438 s
+   * - Verilator runs of the list (306)
+     - 3,953 s
+     - 3,953 s
+   * - Verilator unit runs (13)
+     - 151 s
+     - 151 s
+   * - ``budget``, ``formal``, ``formal-sim`` and ``mutants``
+     - 538 s
+     - 509 s
+   * - Sum
+     - 11,642 s (194 min)
+     - 9,413 s (157 min)
 
-Measured through ``.ci/run`` on a clean clone of the release commit,
-``make check`` took 26 minutes on the 8-core machine (1,564 s with the
-virtual environment's install), and its coverage runs took 254 s.
+The compile of the two ``tb_top`` models takes most of the CPU time
+(1,931 s and 1,510 s). Verilator inlines every task into each test, so
+the largest test (``rep_maps``) is one function of 108,000 lines of C++,
+and the 8 MB file that holds it alone took 210 s to compile at ``-O1``
+and 104 s at ``-O0``. Compiling the test functions at ``-O0`` while the
+design stays at ``-O1`` is the next saving, once the cost to the runs is
+measured. The longest runs are ``lbist_post`` of the large build with
+200-flop chains (220 s), ``post_full_clock`` (95 s) and the random repair
+tests of the large build (45 s to 80 s).
 
-On 8 cores the check target stays inside half an hour with every run of
-``dv/tests/list.txt`` in it, so we keep no nightly list. On a 4-core
-machine the compile of the models is what would have to shrink. No run
-is longer than 3 minutes, and moving the three longest to a nightly list
-would save under 2 minutes there.
+The simulator builds and runs each of the 30 four-state tests in a few
+seconds. Budget, proofs and mutants need no Verilator model, so they
+fill the job slots while the models compile.
+
 
 Results
 ~~~~~~~

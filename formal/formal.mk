@@ -2,56 +2,41 @@ FORMAL_DIR ?= $(BUILD)/formal
 SBY ?= sby
 FORMAL_RUNS ?= rst_ctrl flt col_log seq_arb:owner seq_arb:release seq_walk:bmc seq_walk:cover bira rep
 
-.PHONY: formal
+FORMAL_NAMES := $(subst :,_,$(FORMAL_RUNS))
+$(foreach run,$(FORMAL_RUNS),$(eval FORMAL_RUN_$(subst :,_,$(run)) := $(subst :, ,$(run))))
+
+FORMAL_PASSED := DONE \(PASS
+FORMAL_SHOW := failed (assertion|cover)|Unreached cover|ERROR
+
+.PHONY: formal formal-sim
 
 # PROOFS
 # SymbiYosys exits with 0 only on a pass, so a failed, undecided or broken
 # proof all count as failures. Every run goes ahead before the verdict.
 formal:
-	@set -u; mkdir -p $(FORMAL_DIR); fail=0; \
-	for run in $(FORMAL_RUNS); do \
-	  file=$${run%%:*}; task=; \
-	  case "$$run" in *:*) task=$${run#*:} ;; esac; \
-	  name=$$file$${task:+_$$task}; \
-	  start=$$(date +%s); \
-	  $(SBY) -f formal/$$file.sby $$task -d $(FORMAL_DIR)/$$name > $(FORMAL_DIR)/$$name.log 2>&1; \
-	  status=$$?; took=$$(( $$(date +%s) - start )); \
-	  verdict=$$(grep -o 'DONE ([A-Z]*' $(FORMAL_DIR)/$$name.log | tail -n 1 | cut -c7-); \
-	  if [ $$status -eq 0 ] && [ "$$verdict" = PASS ]; then \
-	    printf '%-8s %-20s %5ss\n' PASS $$name $$took; \
-	  else \
-	    printf '%-8s %-20s %5ss  exit %s, see %s\n' $${verdict:-ERROR} $$name $$took $$status $(FORMAL_DIR)/$$name.log; \
-	    grep -E 'failed (assertion|cover)|Unreached cover|ERROR' $(FORMAL_DIR)/$$name.log | head -n 5; \
-	    fail=$$((fail + 1)); \
-	  fi; \
-	done; \
-	if [ $$fail -ne 0 ]; then echo "formal: $$fail of $(words $(FORMAL_RUNS)) runs did not pass"; exit 1; fi; \
-	echo "formal: $(words $(FORMAL_RUNS)) runs passed"
+	$(call run_step,formal)
+
+$(RESULTS)/proof/%: RUN_LABEL = proof $*
+$(RESULTS)/proof/%: FORCE
+	@mkdir -p $(FORMAL_DIR)
+	@$(call run_one,proof/$*,$(FORMAL_DIR)/$*.log,--passed '$(FORMAL_PASSED)' --show '$(FORMAL_SHOW)',\
+	  $(SBY) -f formal/$(word 1,$(FORMAL_RUN_$*)).sby $(word 2,$(FORMAL_RUN_$*)) -d $(FORMAL_DIR)/$*)
 
 # SAME PROPERTIES IN SIMULATION
 # Each wrapper also runs as its own testbench with random inputs and checks
 # the concurrent form of its properties. Its files are those of its proof.
 FORMAL_SIMS ?= rst_ctrl flt col_log seq_arb seq_walk bira rep
 FORMAL_SIM_SEED ?= 1
-
-.PHONY: formal-sim
+formal_files = $(shell awk '/^\[files\]/ { on = 1; next } /^\[/ { on = 0 } on && /\.s?v$$/' formal/$(1).sby)
 
 formal-sim:
-	@set -u; mkdir -p $(FORMAL_DIR); fail=0; \
-	for proof in $(FORMAL_SIMS); do \
-	  files=$$(awk '/^\[files\]/ { on = 1; next } /^\[/ { on = 0 } on && /\.s?v$$/' formal/$$proof.sby); \
-	  start=$$(date +%s); \
-	  $(call sim_cmd,+incdir+rtl/include $$files,mb_fv_$$proof) $(call sim_seed_arg,$(FORMAL_SIM_SEED)) \
-	    > $(FORMAL_DIR)/sim_$$proof.log 2>&1; \
-	  status=$$?; took=$$(( $$(date +%s) - start )); \
-	  if [ $$status -eq 0 ] && grep -q '^TEST PASSED' $(FORMAL_DIR)/sim_$$proof.log; then \
-	    printf '%-8s %-20s %5ss\n' PASS $$proof $$took; \
-	  else \
-	    printf '%-8s %-20s %5ss  see %s\n' FAIL $$proof $$took $(FORMAL_DIR)/sim_$$proof.log; \
-	    fail=$$((fail + 1)); \
-	  fi; \
-	done; \
-	if [ $$fail -ne 0 ]; then echo "formal-sim: $$fail wrappers failed"; exit 1; fi
+	$(call run_step,formal-sim)
+
+$(RESULTS)/fsim/%: RUN_LABEL = $* in simulation
+$(RESULTS)/fsim/%: FORCE
+	@mkdir -p $(FORMAL_DIR)
+	@$(call run_one,fsim/$*,$(FORMAL_DIR)/sim_$*.log,--passed '^TEST PASSED',\
+	  $(call sim_cmd,+incdir+rtl/include $(call formal_files,$*),mb_fv_$*) $(call sim_seed_arg,$(FORMAL_SIM_SEED)))
 
 # EQUIVALENCE OF REWRITES
 # Each script of formal/equiv proves a unit at EQUIV_HEAD, the last commit of

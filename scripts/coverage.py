@@ -2,180 +2,15 @@
 
 import argparse
 import collections
-import concurrent.futures
 import glob
 import os
 import re
-import shutil
 import subprocess
 import sys
-import threading
 import time
 
 FIELD = re.compile("\x01([^\x02]*)\x02([^\x01]*)")
 RECORD = re.compile(r"^C '(.*)' (\d+)$")
-RUN_TIMEOUT_S = 3 * 3600
-
-
-# RUNS
-def read_groups(text, folder):
-    # Test name to group, from the TB_TEST lines of each group's dispatch files.
-    groups = {}
-    for item in text.split():
-        name, _, files = item.partition(":")
-        for file in files.split(","):
-            with open(os.path.join(folder, file), encoding="utf-8") as handle:
-                for test in re.findall(r"`TB_TEST\((\w+)\)", handle.read()):
-                    groups[test] = name
-    return groups
-
-
-def read_list(path, builds):
-    runs = []
-    with open(path, encoding="utf-8") as handle:
-        for number, text in enumerate(handle, 1):
-            words = text.split()
-            if not words or words[0].startswith("#"):
-                continue
-            if len(words) < 3:
-                sys.exit(f"{path}:{number}: expected 'TEST BUILD SEED [PLUSARGS]', got: {text.strip()}")
-            name, build, seed, extra = words[0], words[1], words[2], words[3:]
-            defines = [word for word in extra if word.startswith("+define+")]
-            if defines:
-                # The model is shared by every run of a build, so a define
-                # would be dropped without notice.
-                sys.exit(f"{path}:{number}: {' '.join(defines)} needs a model of its own; "
-                         "give the option as a plusarg")
-            if build not in builds:
-                continue
-            runs.append({"name": name, "build": build, "seed": seed, "extra": extra,
-                         "top": "tb_top", "tag": f"{name}.b{build}.s{seed}",
-                         "pass": re.compile(r"^TEST PASSED", re.M)})
-    return runs
-
-
-def read_units(text, builds):
-    runs = []
-    for number, item in enumerate(text.split(), 1):
-        parts = item.split(":", 3)
-        if len(parts) < 3:
-            sys.exit(f"coverage: unit run {item} is not NAME:TOP:BUILD[:PLUSARGS]")
-        name, top, build = parts[:3]
-        extra = parts[3].split(",") if len(parts) > 3 and parts[3] else []
-        if build not in builds:
-            continue
-        runs.append({"name": top, "build": build, "seed": "1", "extra": extra, "top": top,
-                     "tag": f"{top}.{number}.b{build}",
-                     "pass": re.compile(rf"^(PASS {top}|{top}: PASS)", re.M)})
-    return runs
-
-
-def run_one(run, out, python, rand_reset):
-    model = os.path.join(out, "obj", f"{run['model']}.b{run['build']}", "Vtb")
-    data = os.path.join(out, "data", f"b{run['build']}", f"{run['tag']}.dat")
-    scratch = os.path.join(out, "run", run["tag"])
-    log = os.path.join(out, "log", f"{run['tag']}.log")
-    os.makedirs(scratch, exist_ok=True)
-    command = [model, f"+TEST={run['name']}", f"+SEED={run['seed']}", f"+PYTHON={python}",
-               f"+OUTDIR={scratch}", f"+verilator+seed+{run['seed']}", f"+verilator+rand+reset+{rand_reset}",
-               *run["extra"], f"+verilator+coverage+file+{data}"]
-    start = time.monotonic()
-    cpu = memory = 0.0
-    with open(log, "w", encoding="utf-8") as handle:
-        handle.write(" ".join(command) + "\n")
-        handle.flush()
-        try:
-            process = subprocess.Popen(command, stdout=handle, stderr=subprocess.STDOUT)
-        except OSError as error:
-            handle.write(f"coverage: cannot start the model: {error}\n")
-            status = "no model"
-        else:
-            # wait4 gives the run's own CPU time and peak memory, which the
-            # shared machine does not distort as it does the wall time.
-            timer = threading.Timer(RUN_TIMEOUT_S, process.kill)
-            timer.start()
-            _, code, usage = os.wait4(process.pid, 0)
-            timer.cancel()
-            process.returncode = os.waitstatus_to_exitcode(code)
-            status = "timeout" if time.monotonic() - start >= RUN_TIMEOUT_S else process.returncode
-            cpu = usage.ru_utime + usage.ru_stime
-            memory = usage.ru_maxrss / 1024
-    took = time.monotonic() - start
-    with open(log, "a", encoding="utf-8") as handle:
-        handle.write(f"coverage: exit {status}, wall {took:.1f} s, cpu {cpu:.1f} s, "
-                     f"peak memory {memory:.0f} MB\n")
-    with open(log, encoding="utf-8", errors="replace") as handle:
-        passed = status == 0 and bool(run["pass"].search(handle.read()))
-    if not passed and os.path.exists(data):
-        os.remove(data)
-    return passed, took, cpu, memory
-
-
-def command_run(args):
-    builds = args.builds.split()
-    groups = read_groups(args.groups, os.path.dirname(args.list) or ".")
-    runs = read_list(args.list, builds)
-    for run in runs:
-        if not args.groups.strip():
-            run["model"] = "tb_top"
-        elif run["name"] in groups:
-            run["model"] = f"tb_top-{groups[run['name']]}"
-        else:
-            sys.exit(f"coverage: {run['name']} is in no group of the dispatch")
-    units = read_units(args.units, builds)
-    for run in units:
-        run["model"] = run["top"]
-    runs += units
-    if not runs:
-        sys.exit("coverage: no run in the list")
-    known = read_known(args.known)
-    for folder in ("data", "log", "run"):
-        shutil.rmtree(os.path.join(args.out, folder), ignore_errors=True)
-    for build in builds:
-        os.makedirs(os.path.join(args.out, "data", f"b{build}"), exist_ok=True)
-    os.makedirs(os.path.join(args.out, "log"), exist_ok=True)
-
-    # Longest first, by the CPU times of the previous run, so that the slow
-    # tests do not end up alone at the tail.
-    times_path = os.path.join(args.out, "times.txt")
-    previous = {}
-    if os.path.exists(times_path):
-        with open(times_path, encoding="utf-8") as handle:
-            for text in handle:
-                words = text.split()
-                if len(words) >= 2 and not words[0].startswith("#"):
-                    previous[words[0]] = float(words[-2] if len(words) >= 4 else words[1])
-    order = sorted(runs, key=lambda run: -previous.get(run["tag"], 1e9))
-
-    failures = 0
-    times = {}
-    start = time.monotonic()
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run_one, run, args.out, args.python, args.rand_reset): run for run in order}
-        for future in concurrent.futures.as_completed(futures):
-            run = futures[future]
-            passed, took, cpu, memory = future.result()
-            times[run["tag"]] = (took, cpu, memory)
-            if passed:
-                verdict = "PASS"
-            elif run["name"] in known:
-                verdict = "KNOWN-FAIL"
-            else:
-                verdict = "FAIL"
-                failures += 1
-            print(f"{verdict:<10} {run['name']:<32} build {run['build']} seed {run['seed']:<6} "
-                  f"{' '.join(run['extra'])[:40]:<40} {took:6.0f}s {cpu:6.0f}s cpu", flush=True)
-    with open(times_path, "w", encoding="utf-8") as handle:
-        handle.write("# run wall_s cpu_s peak_mb\n")
-        for tag, (took, cpu, memory) in sorted(times.items()):
-            handle.write(f"{tag} {took:.1f} {cpu:.1f} {memory:.0f}\n")
-    load = os.getloadavg()
-    print(f"coverage: {len(runs)} runs on {args.jobs} jobs in {time.monotonic() - start:.0f}s, "
-          f"{failures} unexpected failures, longest {max(entry[0] for entry in times.values()):.0f}s, "
-          f"sum {sum(entry[0] for entry in times.values()):.0f}s wall and "
-          f"{sum(entry[1] for entry in times.values()):.0f}s cpu, "
-          f"load average {load[0]:.1f} {load[1]:.1f} {load[2]:.1f}")
-    return 1 if failures else 0
 
 
 def command_time(args):
@@ -191,6 +26,59 @@ def command_time(args):
         handle.write(f"wall {time.monotonic() - start:.0f} s, cpu {usage.ru_utime + usage.ru_stime:.0f} s, "
                      f"peak {usage.ru_maxrss / 1048576:.1f} GB, load {load[0]:.1f}\n")
     return process.returncode
+
+
+# COMPILE LEVELS
+DEFINITION = re.compile(r"^[A-Za-z_].*\)\s*\{$")
+CLASS_LIST = re.compile(r"^VM_CLASSES_FAST \+= \\\n((?:[ \t]+\S+ \\\n)*)", re.M)
+
+
+def process_only(path):
+    # True when every function of the file is a coroutine, which is how
+    # Verilator emits an initial block or task with timing controls, or the
+    # body of an initial block
+    count = 0
+    with open(path, encoding="utf-8", errors="replace") as handle:
+        for text in handle:
+            if DEFINITION.match(text):
+                if not text.startswith("VlCoroutine ") and "___eval_initial__" not in text:
+                    return False
+                count += 1
+    return count > 0
+
+
+def command_levels(args):
+    listing = os.path.join(args.dir, f"{args.prefix}_classes.mk")
+    try:
+        with open(listing, encoding="utf-8") as handle:
+            found = CLASS_LIST.search(handle.read())
+    except OSError as error:
+        sys.exit(f"coverage: cannot read the class list: {error}")
+    if not found:
+        sys.exit(f"coverage: {listing} lists no fast classes")
+    names = [word for word in found.group(1).split() if word != "\\"]
+    chosen = []
+    size = total = 0
+    for name in names:
+        source = os.path.join(args.dir, name + ".cpp")
+        length = os.path.getsize(source)
+        total += length
+        if process_only(source):
+            chosen.append(name + ".o")
+            size += length
+    with open(args.out, "w", encoding="utf-8") as handle:
+        handle.write(f"# Generated by {sys.argv[0]} levels from {listing}: "
+                     "the fast classes that hold process code only\n")
+        handle.write(f"COV_PROCESS_OBJS := {' '.join(chosen)}\n")
+        if chosen:
+            # private, so that the fast header that these objects also need
+            # is not precompiled at their level
+            handle.write("$(COV_PROCESS_OBJS): private override OPT_FAST = $(OPT_SLOW)\n")
+            handle.write("$(COV_PROCESS_OBJS): private VK_PCH_I_FAST = $(VK_PCH_I_SLOW)\n")
+            handle.write("$(COV_PROCESS_OBJS): $(VK_PCH_H).slow.gch\n")
+    print(f"coverage: {len(chosen)} of {len(names)} fast files hold process code only, "
+          f"{size / 1e6:.0f} of {total / 1e6:.0f} MB")
+    return 0
 
 
 # COVERAGE DATA
@@ -246,31 +134,50 @@ def read_points(path):
     return points, user, groups
 
 
+def anchor_lines(source, text, extra):
+    # An anchor names the one source line that contains the text, so an
+    # exclusion follows its line when the lines above it change.
+    try:
+        with open(source, encoding="utf-8") as handle:
+            found = [n for n, line in enumerate(handle, 1) if text in line]
+    except OSError as error:
+        return None, f"cannot read {source}: {error}"
+    if len(found) != 1:
+        return None, f"'{text}' is on {len(found)} lines of {source}, not on one"
+    return (found[0], found[0] + extra), None
+
+
 def read_exclusions(path):
     rules = []
+    form = "'FILE:LINE[-LAST] KIND REASON' or 'FILE:/TEXT/[+N] KIND REASON'"
     with open(path, encoding="utf-8") as handle:
         for number, text in enumerate(handle, 1):
             text = text.strip()
             if not text or text.startswith("#"):
                 continue
-            parts = text.split(None, 2)
-            if len(parts) < 3 or ":" not in parts[0] or parts[1] not in ("line", "branch", "any"):
-                sys.exit(f"{path}:{number}: expected 'FILE:LINE[-LAST] KIND REASON', got: {text}")
-            source, _, lines = parts[0].rpartition(":")
-            first, _, last = lines.partition("-")
-            if not first.isdigit() or not (last or first).isdigit():
-                sys.exit(f"{path}:{number}: line or line range missing in {parts[0]}")
-            rules.append({"source": source, "first": int(first), "last": int(last or first),
-                          "kind": parts[1], "reason": parts[2], "where": f"{path}:{number}",
+            anchor = re.match(r"^(\S+?):/(.+?)/(?:\+(\d+))?\s+(\S+)\s+(.+)$", text)
+            if anchor:
+                source, kind, reason = anchor.group(1), anchor.group(4), anchor.group(5)
+                span, error = anchor_lines(source, anchor.group(2), int(anchor.group(3) or 0))
+                if error:
+                    sys.exit(f"{path}:{number}: {error}")
+                first, last = span
+            else:
+                parts = text.split(None, 2)
+                if len(parts) < 3 or ":" not in parts[0]:
+                    sys.exit(f"{path}:{number}: expected {form}, got: {text}")
+                source, _, lines = parts[0].rpartition(":")
+                kind, reason = parts[1], parts[2]
+                first, _, last = lines.partition("-")
+                if not first.isdigit() or not (last or first).isdigit():
+                    sys.exit(f"{path}:{number}: line or line range missing in {parts[0]}")
+                first, last = int(first), int(last or first)
+            if kind not in ("line", "branch", "any"):
+                sys.exit(f"{path}:{number}: expected {form}, got: {text}")
+            rules.append({"source": source, "first": first, "last": last,
+                          "kind": kind, "reason": reason, "where": f"{path}:{number}",
                           "used": 0, "reached": []})
     return rules
-
-
-def read_known(path):
-    if not path or not os.path.exists(path):
-        return set()
-    with open(path, encoding="utf-8") as handle:
-        return {text.split("#")[0].strip() for text in handle} - {""}
 
 
 def excluded(key, rules):
@@ -423,27 +330,14 @@ def command_report(args):
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Verilator coverage runs and report of the RTL.")
+    parser = argparse.ArgumentParser(description="Verilator coverage report of the RTL.")
     commands = parser.add_subparsers(dest="command", required=True)
-
-    run = commands.add_parser("run", help="run the test list and unit runs on the built models")
-    run.add_argument("--out", required=True, help="coverage folder with obj/<top>.b<build>/Vtb")
-    run.add_argument("--jobs", type=int, default=os.cpu_count())
-    run.add_argument("--list", required=True, help="regression list, TEST BUILD SEED [PLUSARGS]")
-    run.add_argument("--units", default="", help="unit runs, NAME:TOP:BUILD[:PLUSARGS,...]")
-    run.add_argument("--groups", default="", help="test groups of tb_top, NAME:DISPATCH,... "
-                     "with the dispatch files beside the list; none for one model of every test")
-    run.add_argument("--known", help="known-failure list")
-    run.add_argument("--builds", default="0 1")
-    run.add_argument("--python", default="python3", help="interpreter for the tests' NumPy checks")
-    run.add_argument("--rand-reset", default="2", choices=("0", "1", "2"),
-                     help="initial state of the runs: 0 zeros, 1 ones, 2 random")
 
     report = commands.add_parser("report", help="merge the runs' data and check the targets")
     report.add_argument("--out", required=True)
     report.add_argument("--builds", default="0 1")
     report.add_argument("--exclude", required=True,
-                        help="exclusion list, lines of FILE:LINE[-LAST] KIND REASON")
+                        help="exclusion list, lines of FILE:LINE[-LAST] or FILE:/TEXT/[+N], KIND, REASON")
     report.add_argument("--target", type=float, default=90.0, help="percent for lines and branches")
     report.add_argument("--merge-tool", default="verilator_coverage")
     report.add_argument("--misses", action="store_true", help="list every point never hit")
@@ -454,8 +348,14 @@ def main():
     timed.add_argument("--out", required=True, help="file for the figures")
     timed.add_argument("argv", nargs=argparse.REMAINDER, metavar="COMMAND")
 
+    levels = commands.add_parser("levels", help="write the make rules that compile the process code "
+                                 "of a model at the slow level")
+    levels.add_argument("--dir", required=True, help="folder of the verilated model")
+    levels.add_argument("--prefix", default="Vtb")
+    levels.add_argument("--out", required=True)
+
     args = parser.parse_args()
-    return {"run": command_run, "report": command_report, "time": command_time}[args.command](args)
+    return {"report": command_report, "time": command_time, "levels": command_levels}[args.command](args)
 
 
 if __name__ == "__main__":

@@ -4,10 +4,14 @@ COV_TESTS ?= dv/tests/list.txt
 COV_KNOWN_FAIL ?= dv/tests/known_fail.txt
 COV_EXCLUDE ?= dv/coverage/exclusions.txt
 COV_TARGET ?= 90
-COV_JOBS ?= $(shell nproc)
 COV_BUILDS ?= 0 1
 COV_OPT ?= -O1
 COV_OPT_SLOW ?= -O0
+# The tests and other testbench processes are over four fifths of the C++ of
+# a top model and a small share of its run time, so the files that hold
+# nothing else are compiled at COV_OPT_SLOW too. Empty compiles them at
+# COV_OPT.
+COV_PROCESS_SLOW ?= yes
 # The logic unit testbench of the large build is 213 MB of C++ and runs for
 # seconds. At -O0 its compile took 499 s of CPU instead of 1,463 s, and its
 # five runs 160 s instead of 14 s.
@@ -47,22 +51,30 @@ COV_VFLAGS := dv/coverage/coverage.vlt --cc --exe --main --timing --assert --cov
   -Wno-fatal -Wno-lint -Wno-style \
   --output-split 4000 --output-split-cfuncs 4000 --prefix Vtb -o Vtb
 
-.PHONY: coverage coverage-models FORCE
+.PHONY: coverage coverage-report coverage-models FORCE
 
 # COVERAGE
-# The report follows even after a failed run, over the runs that passed.
+# make check takes the data of the test and unit runs that passed. Alone,
+# this target makes those runs first. The report follows even after a
+# failed run.
 coverage:
-	@+$(MAKE) --no-print-directory -j$(COV_JOBS) coverage-models
-	@$(PYTHON) scripts/coverage.py run --out $(COV_DIR) --jobs $(COV_JOBS) \
-	  --list $(COV_TESTS) --known $(COV_KNOWN_FAIL) --builds "$(COV_BUILDS)" \
-	  --units "$(UNIT_RUNS)" --groups "$(COV_GROUPS)" --rand-reset $(COV_RAND_RESET) \
-	  --python $(PYTHON_RUN); status=$$?; \
-	$(PYTHON) scripts/coverage.py report --out $(COV_DIR) --builds "$(COV_BUILDS)" \
-	  --exclude $(COV_EXCLUDE) --target $(COV_TARGET) --merge-tool $(VERILATOR_COVERAGE) --regions 20 \
-	  || status=1; \
-	exit $$status
+	@rm -rf $(COV_DIR)/data $(COV_DIR)/log $(COV_DIR)/run $(RESULTS_test) $(RESULTS_unit)
+	@+$(MAKE) --no-print-directory -k -j$(JOBS) -O $(RESULTS_test) $(RESULTS_unit); status=$$?; \
+	  $(call step_verdict,test) --quiet || status=1; $(call step_verdict,unit) --quiet || status=1; \
+	  $(MAKE) --no-print-directory coverage-report || status=1; exit $$status
+
+coverage-report:
+	@$(PYTHON) scripts/coverage.py report --out $(COV_DIR) --builds "$(COV_BUILDS)" \
+	  --exclude $(COV_EXCLUDE) --target $(COV_TARGET) --merge-tool $(VERILATOR_COVERAGE) --regions 20
 
 coverage-models: $(COV_BINARIES)
+
+# RUNS
+# $(call cov_run_cmd,TAG): one run of a model, its data kept under TAG
+cov_data = $(COV_DIR)/data/b$(RUN_BUILD)/$(1).dat
+cov_run_cmd = $(COV_DIR)/obj/$(RUN_MODEL)/Vtb +TEST=$(RUN_NAME) +SEED=$(RUN_SEED) +PYTHON=$(PYTHON_RUN) \
+  +OUTDIR=$(COV_DIR)/run/$(1) +verilator+seed+$(RUN_SEED) +verilator+rand+reset+$(COV_RAND_RESET) \
+  $(RUN_EXTRA) +verilator+coverage+file+$(call cov_data,$(1))
 
 # MODELS
 $(foreach m,$(COV_MODELS),$(eval COV_TOP_$(m) := $(firstword $(subst -, ,$(basename $(m))))) \
@@ -85,13 +97,8 @@ $(COV_DIR)/obj/%/options: FORCE
 	@printf '%s\n' '$(call cov_compile,$*)' > $@.new
 	@if cmp -s $@.new $@; then rm $@.new; else mv $@.new $@; fi
 
-# Models are verilated one at a time, and each compile overlaps the next
-# verilation. COV_LOCK can name a lock file that other builds on the same
-# machine take too.
-cov_previous :=
-$(foreach m,$(COV_MODELS),$(if $(cov_previous),$(eval \
-  $(COV_DIR)/obj/$(m)/Vtb.mk: | $(COV_DIR)/obj/$(cov_previous)/Vtb.mk))$(eval cov_previous := $(m)))
-
+# COV_LOCK can name a lock file that other builds on the same machine take
+# for their verilations too.
 .PRECIOUS: $(COV_DIR)/obj/%/command $(COV_DIR)/obj/%/options $(COV_DIR)/obj/%/Vtb.mk
 cov_time = $(PYTHON) scripts/coverage.py time --out $(COV_MODEL_LOG)/$(1).time
 
@@ -100,18 +107,59 @@ $(COV_DIR)/obj/%/Vtb.mk: $(COV_SOURCES) $(COV_DIR)/obj/%/command
 	@echo "coverage: verilating $*"
 	@$(call cov_time,verilate.$*) $(if $(COV_LOCK),flock $(COV_LOCK)) \
 	  $(call cov_verilate,$*) -Mdir $(@D) > $(COV_MODEL_LOG)/verilate.$*.log 2>&1 \
-	  || { cat $(COV_MODEL_LOG)/verilate.$*.log; echo "coverage: $* does not verilate"; exit 1; }
+	  || { cat $(COV_MODEL_LOG)/verilate.$*.log; echo "coverage: $* does not verilate"; \
+	       $(call cov_failed,$*,verilation of $*,$(COV_MODEL_LOG)/verilate.$*.log); exit 1; }
 	@echo "coverage: $* verilated, $$(cat $(COV_MODEL_LOG)/verilate.$*.time)"
 
+# RUNTIME LIBRARY
+# Every model takes the same Verilator runtime objects, compiled once here
+# from the makefile of the smallest model and copied into each model before
+# its compile.
+COV_RUNTIME := $(COV_DIR)/obj/runtime
+COV_RUNTIME_FROM := $(COV_DIR)/obj/tb_rep.b$(firstword $(COV_BUILDS))
+
+$(COV_RUNTIME)/done: $(COV_RUNTIME)/options | $(COV_RUNTIME_FROM)/Vtb.mk
+	@mkdir -p $(COV_MODEL_LOG)
+	@rm -f $@ $(@D)/*.o
+	@cp $(COV_RUNTIME_FROM)/Vtb.mk $(COV_RUNTIME_FROM)/Vtb_classes.mk $(@D)/
+	@$(call cov_time,compile.runtime) $(MAKE) --no-print-directory -C $(@D) -f Vtb.mk -f $(CURDIR)/dv/coverage/runtime.mk \
+	  runtime $(call cov_compile,runtime) > $(COV_MODEL_LOG)/compile.runtime.log 2>&1 \
+	  || { tail -n 40 $(COV_MODEL_LOG)/compile.runtime.log; echo "coverage: the runtime does not compile"; \
+	       $(call cov_failed,runtime,compile of the runtime,$(COV_MODEL_LOG)/compile.runtime.log); exit 1; }
+	@touch $@
+
+# COMPILE
 # Verilation and the C++ compile are separate steps, so the compile jobs of
-# every model share this make's job slots. The __Slow files hold code that
-# runs once at the start, so they are compiled at COV_OPT_SLOW.
-$(COV_DIR)/obj/%/Vtb: $(COV_DIR)/obj/%/Vtb.mk $(COV_DIR)/obj/%/options
+# every model share the job slots of make. The __Slow files hold code that
+# runs once at the start, so they are compiled at COV_OPT_SLOW, and so are
+# the process files when COV_PROCESS_SLOW is set. The copied runtime objects
+# are newer than the model's makefile, so its make keeps them.
+$(COV_DIR)/obj/%/Vtb: $(COV_DIR)/obj/%/Vtb.mk $(COV_DIR)/obj/%/options $(COV_RUNTIME)/done
 	@mkdir -p $(COV_MODEL_LOG)
 	@echo "coverage: compiling $*"
-	@$(call cov_time,compile.$*) $(MAKE) --no-print-directory -C $(@D) -f Vtb.mk Vtb $(call cov_compile,$*) \
-	  > $(COV_MODEL_LOG)/compile.$*.log 2>&1 \
-	  || { tail -n 40 $(COV_MODEL_LOG)/compile.$*.log; echo "coverage: $* does not compile"; exit 1; }
+	@cp $(COV_RUNTIME)/*.o $(@D)/
+	@: > $(COV_MODEL_LOG)/compile.$*.log
+	@$(if $(COV_PROCESS_SLOW),$(PYTHON) scripts/coverage.py levels --dir $(@D) --out $(@D)/levels.mk \
+	  >> $(COV_MODEL_LOG)/compile.$*.log 2>&1 || { cat $(COV_MODEL_LOG)/compile.$*.log; \
+	       $(call cov_failed,$*,compile of $*,$(COV_MODEL_LOG)/compile.$*.log); exit 1; })
+	@$(call cov_time,compile.$*) $(MAKE) --no-print-directory -C $(@D) -f Vtb.mk $(if $(COV_PROCESS_SLOW),-f levels.mk) \
+	  Vtb $(call cov_compile,$*) >> $(COV_MODEL_LOG)/compile.$*.log 2>&1 \
+	  || { tail -n 40 $(COV_MODEL_LOG)/compile.$*.log; echo "coverage: $* does not compile"; \
+	       $(call cov_failed,$*,compile of $*,$(COV_MODEL_LOG)/compile.$*.log); exit 1; }
 	@echo "coverage: $* compiled, $$(cat $(COV_MODEL_LOG)/compile.$*.time)"
+
+# VERDICTS OF THE MODELS
+# A model that fails writes its own verdict, as make then skips the rules
+# that need it.
+cov_failed = $(PYTHON) scripts/runs.py record --item model/$(1) --label '$(2)' --result $(RESULTS)/model/$(1) \
+  --log $(3) --verdict FAIL
+cov_passed = $(PYTHON) scripts/runs.py record --item model/$(1) --label '$(2)' --result $(RESULTS)/model/$(1) \
+  --verdict PASS
+
+$(RESULTS)/model/runtime: $(COV_RUNTIME)/done
+	@$(call cov_passed,runtime,runtime library)
+
+$(RESULTS)/model/%: $(COV_DIR)/obj/%/Vtb
+	@$(call cov_passed,$*,model $*)
 
 FORCE:

@@ -1,0 +1,4 @@
+# RUNTIME OBJECTS ONLY
+.PHONY: runtime
+
+runtime: $(VK_GLOBAL_OBJS)
