@@ -11,9 +11,12 @@ itself against the model and ends with one line, ``TEST PASSED`` or
 (``+WATCHDOG=cycles``, default 400,000) ends a hung test as a failure.
 
 The small build is selected with ``+define+MB_TB_BUILD=1`` and the small
-build's file list. Each test runs on fixed seeds (``+SEED=n``) in the
-four-state simulator and in Verilator. The four-state run starts every flop of ``mb_top`` unknown,
-so each test is also a check that reset reaches every flop that matters.
+build's file list. Each test runs on fixed seeds (``+SEED=n``) in
+Verilator, where every flop and memory starts from a random value drawn
+from the seed. The tests of reset, X start and warm reset (names that
+contain ``reset``, ``xstart`` or ``warm``) also run in the four-state
+simulator. There every flop of ``mb_top`` starts unknown, so these tests
+also check that reset reaches every flop that matters.
 
 The regression list gives every test its build, seed and defines. The
 tests of MEM, the scheduler, LOGIC and the full POST run on scan chains of
