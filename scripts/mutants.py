@@ -4,7 +4,9 @@ import argparse
 import csv
 import os
 import re
+import resource
 import shutil
+import signal
 import subprocess
 import sys
 
@@ -210,24 +212,28 @@ def run_one(sim, seed_fmt, work, spec, timeout):
         command = "%s +define+MB_TB_BUILD=%s %s +TEST=%s %s" % (
             sim, build_no, seed_fmt % seed, test, extra.replace(",", " "))
         start_mark, fail_mark = "tb: test", "TEST FAILED"
-    try:
-        result = subprocess.run(command, shell=True, cwd=work, capture_output=True,
-                                text=True, timeout=timeout)
-        log = result.stdout + result.stderr
-        status = result.returncode
-    except subprocess.TimeoutExpired:
-        log = "wall-clock timeout"
+    # The limit is on CPU time, which a loaded machine does not stretch as
+    # it does the wall time. It holds for the build and the run alike.
+    def limit():
+        resource.setrlimit(resource.RLIMIT_CPU, (timeout, timeout + 10))
+
+    result = subprocess.run(command, shell=True, cwd=work, stdin=subprocess.DEVNULL, capture_output=True,
+                            text=True, preexec_fn=limit)
+    log = result.stdout + result.stderr
+    status = result.returncode
+    if status in (-signal.SIGXCPU, -signal.SIGKILL, 128 + signal.SIGXCPU, 128 + signal.SIGKILL):
+        log += "\nCPU time limit of %d s reached\n" % timeout
         status = None
     with open(os.path.join(work, "run.log"), "w") as handle:
         handle.write(log)
     # A kill is the testbench's own verdict: a failed check, an assertion or
-    # its cycle watchdog. A build error or a wall-clock timeout is none.
+    # its cycle watchdog. A build error or the CPU time limit is none.
     started = start_mark in log
     if started and (fail_mark in log or status not in (0, None)):
         return "killed"
     if started and status == 0:
         return "SURVIVED"
-    return "NO VERDICT (build error or timeout)"
+    return "NO VERDICT (build error or CPU time limit)"
 
 
 def apply(args):
@@ -247,7 +253,7 @@ def main():
     p_draw.add_argument("--seed", default="macon")
     p_run = sub.add_parser("run")
     p_run.add_argument("ids", nargs="*")
-    p_run.add_argument("--timeout", type=int, default=600)
+    p_run.add_argument("--timeout", type=int, default=600, help="CPU seconds of one build and run")
     p_run.add_argument("--search", nargs="*", default=[], help="tests to try on rows with none")
     args = parser.parse_args()
     return {"draw": draw, "run": run, "apply": apply}[args.command](args)
