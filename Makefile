@@ -153,7 +153,8 @@ $(RESULTS)/sim/%: FORCE
 
 $(RESULTS)/four/%: FORCE
 	@$(call run_one,four/$*,$(BUILD)/test/$*.log,--passed '^TEST PASSED' --name $(RUN_NAME) --known $(KNOWN_FAIL),\
-	  $(TOP_SIM) +define+MB_TB_BUILD=$(RUN_BUILD) $(RUN_EXTRA) $(call sim_seed_arg,$(RUN_SEED)) +SEED=$(RUN_SEED) +TEST=$(RUN_NAME))
+	  $(TOP_SIM) +define+MB_TB_BUILD=$(RUN_BUILD) $(RUN_EXTRA) $(call sim_seed_arg,$(RUN_SEED)) +SEED=$(RUN_SEED) +TEST=$(RUN_NAME) \
+	  +OUTDIR=$(BUILD)/test/run/$*)
 
 # UNIT TESTBENCHES (name:top:build[:plusargs separated by commas])
 LBIST_CASES := dv/tests/cases/lbist
@@ -189,7 +190,7 @@ $(addprefix $(RESULTS)/budget/,$(BUDGET_RUNS)): RUN_LABEL = $(notdir $@)
 $(RESULTS)/budget/%: $(BUILD)/budget/crc FORCE
 	@$(call run_one,budget/$*,$(BUILD)/budget/$*.log,--passed '^TEST PASSED' --show '^FIGURE budget',\
 	  $(TOP_SIM) +define+MB_TB_BUILD=0 +define+MB_TB_CHAIN_LEN=200 $(call sim_seed_arg,1) +TEST=$* \
-	  +IMG_CASES=$(BUILD)/budget/crc +WATCHDOG=3000000)
+	  +IMG_CASES=$(BUILD)/budget/crc +WATCHDOG=3000000 +OUTDIR=$(BUILD)/budget/run/$*)
 
 # MUTANTS
 # Each mutant builds and runs its killing test in a copy of rtl/ of its own.

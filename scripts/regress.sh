@@ -28,7 +28,7 @@ run_slot() {
     log="$out/$name.b$build.s$seed.log"
     start=$(date +%s)
     # shellcheck disable=SC2086
-    eval "$SIM_CMD" +define+MB_TB_BUILD=$build $extra "$(printf -- "$SIM_SEED_FMT" "$seed")" "+SEED=$seed" "+TEST=$name" > "$log" 2>&1
+    eval "$SIM_CMD" +define+MB_TB_BUILD=$build $extra "$(printf -- "$SIM_SEED_FMT" "$seed")" "+SEED=$seed" "+TEST=$name" < /dev/null > "$log" 2>&1
     status=$?
     took=$(( $(date +%s) - start ))
     if [ $status -eq 0 ] && grep -q '^TEST PASSED' "$log"; then

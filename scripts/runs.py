@@ -188,8 +188,8 @@ def command_one(args):
         handle.write(args.run.strip() + "\n")
         handle.flush()
         try:
-            process = subprocess.Popen(["sh", "-c", args.run], stdout=handle, stderr=subprocess.STDOUT,
-                                       env=environment, start_new_session=True)
+            process = subprocess.Popen(["sh", "-c", args.run], stdin=subprocess.DEVNULL, stdout=handle,
+                                       stderr=subprocess.STDOUT, env=environment, start_new_session=True)
         except OSError as error:
             handle.write(f"runs: cannot start the run: {error}\n")
             status = None
