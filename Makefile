@@ -20,7 +20,7 @@ BUILDS := 0 1
 TOP_SIM = $(call sim_cmd,-f $(RTL_LIST) -f $(TB_LIST),tb_top) +PYTHON=$(PYTHON_RUN)
 
 .PHONY: check check-runs lint lint-tb elab test unit budget mutants mutants-equiv synth gate pnr pnr-top \
-  golden fault-coverage run-times clean
+  golden fault-coverage run-times list clean
 
 # CHECK
 # Every run of the steps below is a target of one parallel make of JOBS jobs,
@@ -32,18 +32,27 @@ TOP_SIM = $(call sim_cmd,-f $(RTL_LIST) -f $(TB_LIST),tb_top) +PYTHON=$(PYTHON_R
 # a summary names every failed step and run with the end of its log.
 RUN_TIMES := dv/tests/run_times.txt
 FOUR_STATE_TESTS := reset|xstart|warm
-STATIC := lint elab lint-tb
+STATIC := list lint elab lint-tb
 STEPS := static models test unit budget formal formal-sim mutants
 
 # RUN LIST
 # Read before the rules below, which name the runs in their prerequisites.
+# A list that cannot be read leaves no run, and the static check list
+# fails with the reason, so make check still ends with its summary.
+RUNS_ARGS = --list $(TEST_LIST) --units "$(UNIT_RUNS)" \
+  --groups "$(COV_GROUPS)" --builds "$(COV_BUILDS)" --four-state '$(FOUR_STATE_TESTS)' \
+  --mutants dv/mutants/table.csv --times $(RUN_TIMES) \
+  --others "$(addprefix budget/,$(BUDGET_RUNS)) $(addprefix proof/,$(FORMAL_NAMES)) $(addprefix fsim/,$(FORMAL_SIMS))"
+
 $(BUILD)/runs.mk: FORCE
 	@mkdir -p $(@D)
-	@$(PYTHON) scripts/runs.py rules --out $@.new --list $(TEST_LIST) --units "$(UNIT_RUNS)" \
-	  --groups "$(COV_GROUPS)" --builds "$(COV_BUILDS)" --four-state '$(FOUR_STATE_TESTS)' \
-	  --mutants dv/mutants/table.csv --times $(RUN_TIMES) \
-	  --others "$(addprefix budget/,$(BUDGET_RUNS)) $(addprefix proof/,$(FORMAL_NAMES)) $(addprefix fsim/,$(FORMAL_SIMS))"
+	@$(PYTHON) scripts/runs.py rules --out $@.new $(RUNS_ARGS) \
+	  || echo '# No runs: the run list cannot be read' > $@.new
 	@if cmp -s $@.new $@; then rm $@.new; else mv $@.new $@; fi
+
+list:
+	@mkdir -p $(BUILD)/list
+	@$(PYTHON) scripts/runs.py rules --out $(BUILD)/list/runs.mk $(RUNS_ARGS)
 
 # A make called by a run (a static check, the coverage report) reads no
 # run list, so that parallel makes never write it at once.
@@ -51,14 +60,14 @@ ifeq ($(filter clean,$(MAKECMDGOALS))$(SKIP_RUNS),)
 include $(BUILD)/runs.mk
 endif
 
+# The runs are a make of their own, whose failure the summary reports.
 check: RUN_LABEL = coverage report
 check:
 	@rm -rf $(RESULTS) $(COV_DIR)/data $(COV_DIR)/log $(COV_DIR)/run
-	@+$(MAKE) --no-print-directory -k -j$(JOBS) -O check-runs; \
-	  $(foreach step,$(STEPS),$(call step_verdict,$(step)) --quiet --record $(RESULTS)/steps/$(step);) \
+	-@+$(MAKE) --no-print-directory -k -j$(JOBS) -O check-runs
+	@$(foreach step,$(STEPS),$(call step_verdict,$(step)) --quiet --record $(RESULTS)/steps/$(step);) \
 	  $(PYTHON) scripts/runs.py times --out $(RESULTS)/times.txt $(RESULTS_ALL) > /dev/null; \
-	  $(call run_one,report/coverage,$(COV_DIR)/report.log,--passed 'target .* met',\
-	    $(MAKE) --no-print-directory SKIP_RUNS=1 coverage-report); \
+	  $(call run_one,report/coverage,$(COV_DIR)/report.log,--passed 'target .* met',$(COV_REPORT_CMD)); \
 	  tail -n +2 $(COV_DIR)/report.log; \
 	  $(call step_verdict,coverage) --quiet --record $(RESULTS)/steps/coverage > /dev/null; \
 	  $(PYTHON) scripts/runs.py report $(addprefix $(RESULTS)/steps/,$(STEPS) coverage)
@@ -83,7 +92,7 @@ RESULTS_static = $(addprefix $(RESULTS)/static/,$(STATIC))
 RESULTS_models = $(addprefix $(RESULTS)/model/,runtime $(COV_MODELS))
 RESULTS_coverage = $(RESULTS)/report/coverage
 RESULTS_test = $(addprefix $(RESULTS)/,$(RUNS_SIM) $(RUNS_FOUR))
-RESULTS_unit = $(addprefix $(RESULTS)/,$(RUNS_UNIT))
+RESULTS_unit = $(addprefix $(RESULTS)/,$(RUNS_UNIT) $(RUNS_UFOUR))
 RESULTS_budget = $(addprefix $(RESULTS)/budget/,$(BUDGET_RUNS))
 RESULTS_formal = $(addprefix $(RESULTS)/proof/,$(FORMAL_NAMES))
 RESULTS_formal-sim = $(addprefix $(RESULTS)/fsim/,$(FORMAL_SIMS))
@@ -171,7 +180,14 @@ unit:
 $(RESULTS)/unit/%: FORCE
 	@mkdir -p $(COV_DIR)/data/b$(RUN_BUILD) $(COV_DIR)/run/$*
 	@$(call run_one,unit/$*,$(COV_DIR)/log/$*.log,--passed '^(PASS $(RUN_NAME)|$(RUN_NAME): PASS)' \
-	  --name $(RUN_NAME) --known $(KNOWN_FAIL) --data $(call cov_data,$*),$(call cov_run_cmd,$*))
+	  --name $* --known $(KNOWN_FAIL) --data $(call cov_data,$*),$(call cov_run_cmd,$*))
+
+# The unit runs also go through the four-state simulator, where the
+# benches' checks for unknown values can fail.
+$(RESULTS)/ufour/%: FORCE
+	@$(call run_one,ufour/$*,$(BUILD)/unit/$*.log,--passed '^(PASS $(RUN_NAME)|$(RUN_NAME): PASS)' \
+	  --name $* --known $(KNOWN_FAIL),$(call sim_cmd,-f dv/unit/$(RUN_UNIT)/files.f,$(RUN_NAME)) \
+	  $(call sim_param_arg,BUILD=$(RUN_BUILD)) $(call sim_seed_arg,1) $(RUN_EXTRA))
 
 # POWER-ON BUDGET
 # The large build in the reference configuration: 200-flop chains, the reset
@@ -182,9 +198,9 @@ BUDGET_RUNS := post_budget post_budget_repair
 budget:
 	$(call run_step,budget)
 
-$(BUILD)/budget/crc:
-	@mkdir -p $(@D)
-	@$(PYTHON) dv/model/crc_cases.py --reference --out $@ > /dev/null
+$(BUILD)/budget/crc: dv/model/crc_cases.py
+	@rm -rf $@ $@.new && mkdir -p $(@D)
+	@$(PYTHON) dv/model/crc_cases.py --reference --out $@.new > /dev/null && mv $@.new $@
 
 $(addprefix $(RESULTS)/budget/,$(BUDGET_RUNS)): RUN_LABEL = $(notdir $@)
 $(RESULTS)/budget/%: $(BUILD)/budget/crc FORCE

@@ -6,13 +6,17 @@ import fcntl
 import json
 import os
 import re
+import resource
 import signal
 import subprocess
 import sys
 import threading
 import time
 
-RUN_TIMEOUT_S = 3 * 3600
+# A run ends as a failure after RUN_CPU_S of CPU time in any one of its
+# processes, or RUN_TIMEOUT_S of wall time, well inside CI's own limit.
+RUN_CPU_S = 1800
+RUN_TIMEOUT_S = 3600
 UNKNOWN_CPU_S = 1e6
 TAIL_LINES = 12
 MAX_SHOWN = 20
@@ -43,17 +47,31 @@ def read_list(path, builds):
     return runs
 
 
+def unit_tag(top, build, extra):
+    # Named by its plusargs, so that a run keeps its tag and its time when
+    # runs are added before it
+    words = []
+    for word in extra:
+        key, _, value = word.lstrip("+").partition("=")
+        words.append(re.sub(r"\W", "_", os.path.splitext(os.path.basename(value))[0] if value else key))
+    return ".".join([top, f"b{build}"] + words)
+
+
 def read_units(text, builds):
     runs = []
-    for number, item in enumerate(text.split(), 1):
+    tags = set()
+    for item in text.split():
         parts = item.split(":", 3)
         if len(parts) < 3:
             sys.exit(f"runs: unit run {item} is not NAME:TOP:BUILD[:PLUSARGS]")
-        name, top, build = parts[:3]
+        unit, top, build = parts[:3]
         extra = parts[3].split(",") if len(parts) > 3 and parts[3] else []
+        tag = unit_tag(top, build, extra)
+        if tag in tags:
+            sys.exit(f"runs: two unit runs are named {tag}")
+        tags.add(tag)
         if build in builds:
-            runs.append({"name": top, "build": build, "seed": "1", "extra": extra,
-                         "tag": f"{top}.{number}.b{build}"})
+            runs.append({"name": top, "unit": unit, "build": build, "seed": "1", "extra": extra, "tag": tag})
     return runs
 
 
@@ -94,7 +112,7 @@ def command_rules(args):
         sys.exit(f"runs: no test of builds {args.builds} in {args.list}")
     four_state = re.compile(args.four_state)
     lines = []
-    kinds = {"sim": [], "four": [], "unit": [], "mutant": []}
+    kinds = {"sim": [], "four": [], "unit": [], "ufour": [], "mutant": []}
 
     def add(kind, tag, model, run, label):
         item = f"{kind}/{tag}"
@@ -103,8 +121,9 @@ def command_rules(args):
         if model:
             lines.append(f"{target}: $(COV_DIR)/obj/{model}/Vtb")
             lines.append(f"{target}: RUN_MODEL := {model}")
-        for key in ("name", "build", "seed"):
-            lines.append(f"{target}: RUN_{key.upper()} := {run[key]}")
+        for key in ("name", "build", "seed", "unit"):
+            if key in run:
+                lines.append(f"{target}: RUN_{key.upper()} := {run[key]}")
         lines.append(f"{target}: RUN_EXTRA := {' '.join(run['extra'])}")
         lines.append(f"{target}: RUN_LABEL := {label}")
 
@@ -122,6 +141,7 @@ def command_rules(args):
     for run in read_units(args.units, builds):
         label = f"{run['name']} build {run['build']} {' '.join(run['extra'])}".rstrip()
         add("unit", run["tag"], f"{run['name']}.b{run['build']}", run, label)
+        add("ufour", run["tag"], None, run, f"{label} four-state")
     for identity in read_mutants(args.mutants):
         kinds["mutant"].append(f"mutant/{identity}")
 
@@ -184,12 +204,16 @@ def command_one(args):
     start = time.monotonic()
     cpu = memory = 0.0
     timed_out = False
+    def limit():
+        resource.setrlimit(resource.RLIMIT_CPU, (args.cpu, args.cpu + 10))
+
     with open(args.log, "w", encoding="utf-8") as handle:
         handle.write(args.run.strip() + "\n")
         handle.flush()
         try:
             process = subprocess.Popen(["sh", "-c", args.run], stdin=subprocess.DEVNULL, stdout=handle,
-                                       stderr=subprocess.STDOUT, env=environment, start_new_session=True)
+                                       stderr=subprocess.STDOUT, env=environment, start_new_session=True,
+                                       preexec_fn=limit)
         except OSError as error:
             handle.write(f"runs: cannot start the run: {error}\n")
             status = None
@@ -198,13 +222,28 @@ def command_one(args):
                 nonlocal timed_out
                 timed_out = True
                 os.killpg(process.pid, signal.SIGKILL)
+
+            # The run has a session of its own, so an interrupt of make
+            # must be passed on to it.
+            def interrupted(number, _frame):
+                try:
+                    os.killpg(process.pid, signal.SIGKILL)
+                except ProcessLookupError:
+                    pass
+                sys.exit(128 + number)
+
+            for number in (signal.SIGINT, signal.SIGTERM, signal.SIGHUP):
+                signal.signal(number, interrupted)
             timer = threading.Timer(args.timeout, stop)
+            timer.daemon = True
             timer.start()
             # wait4 gives the run's own CPU time, which a shared machine does
             # not stretch as it does the wall time.
             _, code, usage = os.wait4(process.pid, 0)
             timer.cancel()
             status = os.waitstatus_to_exitcode(code)
+            if status in (-signal.SIGXCPU, 128 + signal.SIGXCPU):
+                handle.write(f"runs: a process of the run reached the CPU limit of {args.cpu} s\n")
             cpu = usage.ru_utime + usage.ru_stime
             memory = usage.ru_maxrss / 1024
     slot.release()
@@ -224,7 +263,7 @@ def command_one(args):
         os.remove(args.data)
     note = ""
     if verdict != "PASS":
-        note = "  time-out" if timed_out else f"  exit {status}"
+        note = f"  time-out after {args.timeout:.0f} s" if timed_out else f"  exit {status}"
         note += f", see {args.log}"
     shown = [line for line in text.splitlines() if args.show and re.search(args.show, line)]
     line = f"{verdict:<10} {args.label:<44} {took:5.0f}s {cpu:6.0f}s cpu{note}"
@@ -315,7 +354,8 @@ def command_report(args):
                           "failures": [{"verdict": "NO RESULT", "line": f"no verdict of {name}: {error}",
                                         "log": "", "tail": []}]})
     passed = sum(step["counts"]["PASS"] for step in steps)
-    failed = sum(step["counts"]["FAIL"] + step["counts"]["NO RESULT"] for step in steps)
+    failed = sum(step["counts"]["FAIL"] + step["counts"]["NO RESULT"] + (0 if step["total"] else 1)
+                 for step in steps)
     known = sum(step["counts"]["KNOWN-FAIL"] for step in steps)
     print("")
     print("SUMMARY")
@@ -391,7 +431,8 @@ def main():
     one.add_argument("--data", default="", help="coverage data, removed unless the run passes")
     one.add_argument("--slots", default="", help="folder of the slot locks")
     one.add_argument("--jobs", type=int, default=os.cpu_count())
-    one.add_argument("--timeout", type=float, default=RUN_TIMEOUT_S)
+    one.add_argument("--timeout", type=float, default=RUN_TIMEOUT_S, help="wall seconds")
+    one.add_argument("--cpu", type=int, default=RUN_CPU_S, help="CPU seconds of any one process")
     one.add_argument("run", metavar="COMMAND", help="shell command of the run")
 
     summary = commands.add_parser("summary", help="print the verdicts of a step")

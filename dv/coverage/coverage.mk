@@ -63,9 +63,11 @@ coverage:
 	  $(call step_verdict,test) --quiet || status=1; $(call step_verdict,unit) --quiet || status=1; \
 	  $(MAKE) --no-print-directory coverage-report || status=1; exit $$status
 
+COV_REPORT_CMD = $(PYTHON) scripts/coverage.py report --out $(COV_DIR) --builds "$(COV_BUILDS)" \
+  --exclude $(COV_EXCLUDE) --target $(COV_TARGET) --merge-tool $(VERILATOR_COVERAGE) --regions 20
+
 coverage-report:
-	@$(PYTHON) scripts/coverage.py report --out $(COV_DIR) --builds "$(COV_BUILDS)" \
-	  --exclude $(COV_EXCLUDE) --target $(COV_TARGET) --merge-tool $(VERILATOR_COVERAGE) --regions 20
+	@$(COV_REPORT_CMD)
 
 coverage-models: $(COV_BINARIES)
 
@@ -80,21 +82,22 @@ cov_run_cmd = $(COV_DIR)/obj/$(RUN_MODEL)/Vtb +TEST=$(RUN_NAME) +SEED=$(RUN_SEED
 $(foreach m,$(COV_MODELS),$(eval COV_TOP_$(m) := $(firstword $(subst -, ,$(basename $(m))))) \
   $(eval COV_GROUP_$(m) := $(word 2,$(subst -, ,$(basename $(m))))))
 
-# A model is verilated again when its sources or its own command line
-# change, and compiled again when the compiler options change, not on
-# every edit of this file.
+# A model is verilated again when its sources, its own command line or
+# Verilator change, and compiled again when the compiler options change,
+# not on every edit of this file.
+COV_VERSION := $(shell $(VERILATOR) --version 2>&1)
 cov_verilate = $(VERILATOR) $(COV_VFLAGS) --top-module $(COV_TOP_$(1)) \
   $(call COV_FILES_$(COV_TOP_$(1)),$(patsubst .b%,%,$(suffix $(1))),$(COV_GROUP_$(1)))
 cov_compile = OPT_FAST=$(or $(COV_OPT_$(1)),$(COV_OPT)) OPT_SLOW=$(COV_OPT_SLOW) OPT_GLOBAL=$(COV_OPT)
 
 $(COV_DIR)/obj/%/command: FORCE
 	@mkdir -p $(@D)
-	@printf '%s\n' '$(call cov_verilate,$*)' > $@.new
+	@printf '%s\n' '$(COV_VERSION)' '$(call cov_verilate,$*)' > $@.new
 	@if cmp -s $@.new $@; then rm $@.new; else mv $@.new $@; fi
 
 $(COV_DIR)/obj/%/options: FORCE
 	@mkdir -p $(@D)
-	@printf '%s\n' '$(call cov_compile,$*)' > $@.new
+	@printf '%s\n' '$(COV_VERSION)' '$(call cov_compile,$*)' > $@.new
 	@if cmp -s $@.new $@; then rm $@.new; else mv $@.new $@; fi
 
 # COV_LOCK can name a lock file that other builds on the same machine take
@@ -118,7 +121,7 @@ $(COV_DIR)/obj/%/Vtb.mk: $(COV_SOURCES) $(COV_DIR)/obj/%/command
 COV_RUNTIME := $(COV_DIR)/obj/runtime
 COV_RUNTIME_FROM := $(COV_DIR)/obj/tb_rep.b$(firstword $(COV_BUILDS))
 
-$(COV_RUNTIME)/done: $(COV_RUNTIME)/options | $(COV_RUNTIME_FROM)/Vtb.mk
+$(COV_RUNTIME)/done: $(COV_RUNTIME)/options $(COV_RUNTIME_FROM)/command | $(COV_RUNTIME_FROM)/Vtb.mk
 	@mkdir -p $(COV_MODEL_LOG)
 	@rm -f $@ $(@D)/*.o
 	@cp $(COV_RUNTIME_FROM)/Vtb.mk $(COV_RUNTIME_FROM)/Vtb_classes.mk $(@D)/
@@ -151,8 +154,10 @@ $(COV_DIR)/obj/%/Vtb: $(COV_DIR)/obj/%/Vtb.mk $(COV_DIR)/obj/%/options $(COV_RUN
 # VERDICTS OF THE MODELS
 # A model that fails writes its own verdict, as make then skips the rules
 # that need it.
-cov_failed = $(PYTHON) scripts/runs.py record --item model/$(1) --label '$(2)' --result $(RESULTS)/model/$(1) \
-  --log $(3) --verdict FAIL
+# Under make -n the recipes that call make run, and write no verdict.
+DRY_RUN := $(findstring n,$(firstword -$(MAKEFLAGS)))
+cov_failed = $(if $(DRY_RUN),:,$(PYTHON) scripts/runs.py record --item model/$(1) --label '$(2)' --result $(RESULTS)/model/$(1) \
+  --log $(3) --verdict FAIL)
 cov_passed = $(PYTHON) scripts/runs.py record --item model/$(1) --label '$(2)' --result $(RESULTS)/model/$(1) \
   --verdict PASS
 
