@@ -72,7 +72,6 @@ check:
 	  $(call step_verdict,coverage) --quiet --record $(RESULTS)/steps/coverage > /dev/null; \
 	  $(PYTHON) scripts/runs.py report $(addprefix $(RESULTS)/steps/,$(STEPS) coverage)
 
-check-runs: $(RESULTS_static) $(RESULTS_models) $(addprefix $(RESULTS)/,$(RUNS_ORDER))
 
 # $(call step_verdict,STEP): the verdicts of a step's runs, failing on a
 # failed run or one without a result
@@ -98,6 +97,10 @@ RESULTS_formal = $(addprefix $(RESULTS)/proof/,$(FORMAL_NAMES))
 RESULTS_formal-sim = $(addprefix $(RESULTS)/fsim/,$(FORMAL_SIMS))
 RESULTS_mutants = $(addprefix $(RESULTS)/,$(RUNS_MUTANT))
 RESULTS_ALL = $(foreach step,$(STEPS),$(RESULTS_$(step)))
+
+# After the lists above, as make expands a rule's prerequisites when it
+# reads the rule
+check-runs: $(RESULTS_static) $(RESULTS_models) $(addprefix $(RESULTS)/,$(RUNS_ORDER))
 
 # $(call run_one,ITEM,LOG,ARGUMENTS,COMMAND): one run and its verdict in $(RESULTS)/ITEM
 run_one = $(PYTHON) scripts/runs.py one --item $(1) --label '$(RUN_LABEL)' --result $(RESULTS)/$(1) \
