@@ -99,8 +99,9 @@ RESULTS_mutants = $(addprefix $(RESULTS)/,$(RUNS_MUTANT))
 RESULTS_ALL = $(foreach step,$(STEPS),$(RESULTS_$(step)))
 
 # After the lists above, as make expands a rule's prerequisites when it
-# reads the rule
-check-runs: $(RESULTS_static) $(RESULTS_models) $(addprefix $(RESULTS)/,$(RUNS_ORDER))
+# reads the rule. The models come first, because the compile of the top
+# models is the longest chain of the check.
+check-runs: $(RESULTS_models) $(RESULTS_static) $(addprefix $(RESULTS)/,$(RUNS_ORDER))
 
 # $(call run_one,ITEM,LOG,ARGUMENTS,COMMAND): one run and its verdict in $(RESULTS)/ITEM
 run_one = $(PYTHON) scripts/runs.py one --item $(1) --label '$(RUN_LABEL)' --result $(RESULTS)/$(1) \
