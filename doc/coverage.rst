@@ -347,61 +347,67 @@ and gains it back over the runs of its build.
 Time of the check target
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make check`` used to run its steps one after another and every
+``make check`` used to run its steps one after another, and every
 top-level test and unit run twice, once in the four-state simulator for
-its verdict and once in Verilator for its coverage. Each now runs once,
-in Verilator, and every run is a job of one parallel make (see the
-README). We measured the steps of the old flow with 6 jobs on six cores
-that other users shared at a load of 1 to 40, and the new flow with
-``JOBS=2`` on two cores of its own, so the CPU times compare better than
-the wall times.
+its verdict and once in Verilator for its coverage. Each now runs once in
+Verilator, which gives both. The reset, X-start and warm reset tests and
+the unit runs also run in the four-state simulator. Every run is a job of
+one parallel make (see the README), so the proofs, mutants, budget runs
+and four-state runs fill the job slots while the models compile.
+
+Three changes cut the compile of the models:
+
+- The checks of the top testbench print through static class methods
+  (``tb_print_pkg``). Verilator inlines a module task into each call, and
+  the 64,000 messages inlined that way made the header of each top model
+  take six minutes to precompile.
+- The C++ files that hold nothing but testbench processes are compiled at
+  ``COV_OPT_SLOW`` (``COV_PROCESS_SLOW``), with the design at
+  ``COV_OPT``.
+- The Verilator runtime objects are compiled once and copied into every
+  model.
+
+We ran ``.ci/run`` on two clean clones of the same commit at once, one on
+cores 2 to 7 (six jobs) and one on cores 0 and 1 (two jobs). They passed
+in 19 and 48 minutes. The CPU times below are those of the six-job run.
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 16 16
+   :widths: 50 25 25
 
    * - Step
-     - CPU before
-     - CPU after
-   * - ``lint``, ``lint-tb`` and ``elab``
-     - 183 s
-     - 183 s
-   * - Four-state simulator, top-level tests
-     - 2,344 s (306 runs)
-     - 179 s (30 runs)
-   * - Four-state simulator, unit runs
-     - 35 s (13 runs)
-     -
-   * - Verilation and compile of the 10 Verilator models
-     - 4,438 s
-     - 4,438 s
-   * - Verilator runs of the list (306)
-     - 3,953 s
-     - 3,953 s
-   * - Verilator unit runs (13)
+     - Runs
+     - CPU
+   * - Verilation and compile of the 10 models and the runtime
+     - 11
+     - 2,174 s
+   * - Verilator runs of the list
+     - 306
+     - 2,492 s
+   * - Verilator unit runs
+     - 13
      - 151 s
-     - 151 s
+   * - Four-state runs of the list and of the unit benches
+     - 43
+     - 149 s
+   * - ``list``, ``lint``, ``elab`` and ``lint-tb``
+     - 4
+     - 241 s
    * - ``budget``, ``formal``, ``formal-sim`` and ``mutants``
-     - 538 s
-     - 509 s
+     - 53
+     - 418 s
+   * - Coverage report
+     - 1
+     - 11 s
    * - Sum
-     - 11,642 s (194 min)
-     - 9,413 s (157 min)
+     - 431
+     - 5,636 s (94 min)
 
-The compile of the two ``tb_top`` models takes most of the CPU time
-(1,931 s and 1,510 s). Verilator inlines every task into each test, so
-the largest test (``rep_maps``) is one function of 108,000 lines of C++,
-and the 8 MB file that holds it alone took 210 s to compile at ``-O1``
-and 104 s at ``-O0``. Compiling the test functions at ``-O0`` while the
-design stays at ``-O1`` is the next saving, once the cost to the runs is
-measured. The longest runs are ``lbist_post`` of the large build with
-200-flop chains (220 s), ``post_full_clock`` (95 s) and the random repair
-tests of the large build (45 s to 80 s).
-
-The simulator builds and runs each of the 30 four-state tests in a few
-seconds. Budget, proofs and mutants need no Verilator model, so they
-fill the job slots while the models compile.
-
+The compile of the two ``tb_top`` models is the longest chain, 947 s and
+708 s of CPU with their verilation. The longest runs are
+``rep_cut_supply`` of the large build (184 s), ``lbist_post`` of the large
+build on 200-flop chains (126 s) and ``rep_cut_supply`` of the small build
+(123 s).
 
 Results
 ~~~~~~~
