@@ -369,7 +369,8 @@ Three changes cut the compile of the models:
 
 We ran ``.ci/run`` on two clean clones of the same commit at once, one on
 cores 2 to 7 (six jobs) and one on cores 0 and 1 (two jobs). They passed
-in 19 and 48 minutes. The CPU times below are those of the six-job run.
+in 19 and 48 minutes. Alone on the 8 cores, ``.ci/run`` passed in 11
+minutes. The CPU times below are those of the six-job run.
 
 .. list-table::
    :header-rows: 1
