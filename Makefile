@@ -170,6 +170,7 @@ $(RESULTS)/four/%: FORCE
 	  +OUTDIR=$(BUILD)/test/run/$*)
 
 # UNIT TESTBENCHES (name:top:build[:plusargs separated by commas])
+UNIT_PASSED = ^(PASS $(RUN_NAME)|$(RUN_NAME): PASS)
 LBIST_CASES := dv/tests/cases/lbist
 UNIT_RUNS := mbist:tb_mbist:0 mbist:tb_mbist:1 bira:tb_bira:0 bira:tb_bira:1 rep:tb_rep:0 rep:tb_rep:1 lbist:tb_lbist:0 lbist:tb_lbist:1 \
   lbist:tb_lbist:0:+case=$(LBIST_CASES)/short_l16.txt \
@@ -183,13 +184,13 @@ unit:
 
 $(RESULTS)/unit/%: FORCE
 	@mkdir -p $(COV_DIR)/data/b$(RUN_BUILD) $(COV_DIR)/run/$*
-	@$(call run_one,unit/$*,$(COV_DIR)/log/$*.log,--passed '^(PASS $(RUN_NAME)|$(RUN_NAME): PASS)' \
+	@$(call run_one,unit/$*,$(COV_DIR)/log/$*.log,--passed '$(UNIT_PASSED)' \
 	  --name $* --known $(KNOWN_FAIL) --data $(call cov_data,$*),$(call cov_run_cmd,$*))
 
 # The unit runs also go through the four-state simulator, where the
 # benches' checks for unknown values can fail.
 $(RESULTS)/ufour/%: FORCE
-	@$(call run_one,ufour/$*,$(BUILD)/unit/$*.log,--passed '^(PASS $(RUN_NAME)|$(RUN_NAME): PASS)' \
+	@$(call run_one,ufour/$*,$(BUILD)/unit/$*.log,--passed '$(UNIT_PASSED)' \
 	  --name $* --known $(KNOWN_FAIL),$(call sim_cmd,-f dv/unit/$(RUN_UNIT)/files.f,$(RUN_NAME)) \
 	  $(call sim_param_arg,BUILD=$(RUN_BUILD)) $(call sim_seed_arg,1) $(RUN_EXTRA))
 

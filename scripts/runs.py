@@ -194,6 +194,15 @@ def read_known(path):
         return {text.split("#")[0].strip() for text in handle} - {""}
 
 
+def write_result(path, verdict, item, took, cpu, line, log, shown=()):
+    # One record per run: verdict, item, wall and CPU seconds, the printed
+    # line and the log, then the log lines that --show picked
+    with open(path, "w", encoding="utf-8") as handle:
+        handle.write(f"{verdict}\t{item}\t{took:.1f}\t{cpu:.1f}\t{line}\t{log}\n")
+        for text in shown:
+            handle.write(f"\t\t\t\t  {text}\n")
+
+
 def command_one(args):
     os.makedirs(os.path.dirname(args.log) or ".", exist_ok=True)
     os.makedirs(os.path.dirname(args.result) or ".", exist_ok=True)
@@ -267,10 +276,7 @@ def command_one(args):
         note += f", see {args.log}"
     shown = [line for line in text.splitlines() if args.show and re.search(args.show, line)]
     line = f"{verdict:<10} {args.label:<44} {took:5.0f}s {cpu:6.0f}s cpu{note}"
-    with open(args.result, "w", encoding="utf-8") as handle:
-        handle.write(f"{verdict}\t{args.item}\t{took:.1f}\t{cpu:.1f}\t{line}\t{args.log}\n")
-        for text in shown:
-            handle.write(f"\t\t\t\t  {text}\n")
+    write_result(args.result, verdict, args.item, took, cpu, line, args.log, shown)
     print("\n".join([line] + [f"  {text}" for text in shown]), flush=True)
     return 0
 
@@ -335,8 +341,7 @@ def command_record(args):
     line = f"{args.verdict:<10} {args.label}"
     if args.verdict != "PASS":
         line += f", see {args.log}"
-    with open(args.result, "w", encoding="utf-8") as handle:
-        handle.write(f"{args.verdict}\t{args.item}\t0\t0\t{line}\t{args.log}\n")
+    write_result(args.result, args.verdict, args.item, 0, 0, line, args.log)
     return 0
 
 

@@ -156,10 +156,10 @@ $(COV_DIR)/obj/%/Vtb: $(COV_DIR)/obj/%/Vtb.mk $(COV_DIR)/obj/%/options $(COV_RUN
 # that need it.
 # Under make -n the recipes that call make run, and write no verdict.
 DRY_RUN := $(findstring n,$(firstword -$(MAKEFLAGS)))
-cov_failed = $(if $(DRY_RUN),:,$(PYTHON) scripts/runs.py record --item model/$(1) --label '$(2)' --result $(RESULTS)/model/$(1) \
-  --log $(3) --verdict FAIL)
-cov_passed = $(PYTHON) scripts/runs.py record --item model/$(1) --label '$(2)' --result $(RESULTS)/model/$(1) \
-  --verdict PASS
+cov_record = $(PYTHON) scripts/runs.py record --item model/$(1) --label '$(2)' --result $(RESULTS)/model/$(1) \
+  --verdict $(3) $(if $(4),--log $(4))
+cov_failed = $(if $(DRY_RUN),:,$(call cov_record,$(1),$(2),FAIL,$(3)))
+cov_passed = $(call cov_record,$(1),$(2),PASS)
 
 $(RESULTS)/model/runtime: $(COV_RUNTIME)/done
 	@$(call cov_passed,runtime,runtime library)
