@@ -82,6 +82,8 @@ module mb_crc (
   // REGISTERS
   reg  [       31:0] crc_base_q;
   reg  [       31:0] crc_len_q;
+  reg                crc_over_q;  // the image runs past the address space
+  reg                crc_len_borrow_q;  // bits 17:2 of IMG_LEN all clear
   reg  [RETRY_W-1:0] crc_retry_cfg_q;
   reg                crc_ended_q;  // STATUS.DONE
   reg  [        2:0] crc_last_status_q;
@@ -103,6 +105,8 @@ module mb_crc (
   reg  [        2:0] crc_hburst_q;
   reg  [        3:0] crc_beats_q;  // SEQ beats left in the burst
   reg  [WORDS_W-1:0] crc_left_q;  // words left to issue after this one
+  reg                crc_haddr_carry_q;  // bits 15:2 of the address all set
+  reg                crc_left_borrow_q;  // bits 15:0 of the words left all clear
 
   // DATA PHASE
   reg                crc_dp_valid_q;
@@ -124,10 +128,13 @@ module mb_crc (
   reg  [       31:0] crc_burst_state_q;
   reg  [       31:0] crc_restart_addr_q;
   reg  [WORDS_W-1:0] crc_restart_words_q;
+  reg                crc_restart_borrow_q;  // bits 15:0 of the restart words all clear
 
   // DECODE
   wire               crc_stop;
   wire               crc_cfg_bad;
+  wire [       31:0] crc_base_d;
+  wire [       31:0] crc_len_d;
   wire [       32:0] crc_image_end;
   wire [WORDS_W-1:0] crc_words;
   wire               crc_start;
@@ -141,6 +148,7 @@ module mb_crc (
   wire               crc_finish_abort;
   wire [       31:0] crc_state_next;
   wire [       31:0] crc_haddr_next;
+  wire [WORDS_W-1:0] crc_left_next;
   wire               crc_wr;
   wire               crc_rd;
   reg  [       31:0] crc_rdata_d;
@@ -163,31 +171,43 @@ module mb_crc (
   endfunction
 
   // Address phase of the NONSEQ beat that opens a burst at addr with words
-  // still to read. An INCR16 burst must start 64-byte aligned and have
-  // sixteen words to read.
+  // still to read, words_m1 being one less. An INCR16 burst must start
+  // 64-byte aligned and have sixteen words to read.
   function [OPEN_W-1:0] burst_open;
     input [31:0] addr;
     input [WORDS_W-1:0] words;
+    input [WORDS_W-1:0] words_m1;
     reg incr16;
     begin
       incr16 = (addr[5:0] == 6'd0) && (words >= WORDS_BURST);
       burst_open = {
         addr,
         HTRANS_NONSEQ,
-        words - 1'b1,
+        words_m1,
         incr16 ? HBURST_INCR16 : HBURST_SINGLE,
         incr16 ? BEATS_INCR16 : 4'd0
       };
     end
   endfunction
 
+  // One less than a word count, from its two halves and the borrow of the
+  // lower one, which the caller keeps in a register.
+  function [WORDS_W-1:0] words_less_one;
+    input [WORDS_W-1:0] words;
+    input borrow;
+    begin
+      words_less_one = {
+        words[WORDS_W-1:16] - {{(WORDS_W - 17) {1'b0}}, borrow}, words[15:0] - 16'd1
+      };
+    end
+  endfunction
+
   // START CHECKS
-  assign crc_image_end = {1'b0, crc_base_q} + {1'b0, crc_len_q};
   assign crc_words = crc_len_q[31:2];
   assign crc_cfg_bad = (crc_len_q[1:0] != 2'b00) ||
                        (crc_len_q < 32'd8) ||
                        (crc_base_q[1:0] != 2'b00) ||
-                       (crc_image_end > ADDR_SPACE_END);
+                       crc_over_q;
   assign crc_start = start_i && !busy_o;
 
   // BUS EVENTS
@@ -196,7 +216,14 @@ module mb_crc (
   assign crc_err_first = crc_dp_valid_q && !hready_i && hresp_i && !crc_err_q;
   assign crc_err_second = crc_err_q && hready_i;
   assign crc_retry = crc_err_second && !crc_stop && (crc_retry_left_q != {RETRY_W{1'b0}});
-  assign crc_haddr_next = crc_haddr_q + 32'd4;
+
+  // The carry into bit 16 of the address and the borrows into bit 16 of the
+  // word counts come from registers that every load of a count or address
+  // sets, so the halves of each increment and decrement do not chain.
+  assign crc_haddr_next = {
+    crc_haddr_q[31:16] + {15'd0, crc_haddr_carry_q}, crc_haddr_q[15:2] + 14'd1, crc_haddr_q[1:0]
+  };
+  assign crc_left_next = words_less_one(crc_left_q, crc_left_borrow_q);
 
   // CRC DATAPATH
   assign crc_state_next = crc32_word(crc_state_q, crc_data_s1);
@@ -275,27 +302,36 @@ module mb_crc (
       crc_beats_q  <= 4'd0;
       crc_left_q   <= {WORDS_W{1'b0}};
       crc_halt_q   <= 1'b0;
+      crc_haddr_carry_q <= 1'b0;
+      crc_left_borrow_q <= 1'b1;
     end else begin
       if (crc_start && !crc_cfg_bad) begin
         crc_halt_q <= 1'b0;
         {crc_haddr_q, crc_htrans_q, crc_left_q, crc_hburst_q, crc_beats_q} <=
-            burst_open(crc_base_q, crc_words);
+            burst_open(crc_base_q, crc_words, words_less_one(crc_words, crc_len_borrow_q));
+        crc_haddr_carry_q <= &crc_base_q[15:2];
+        crc_left_borrow_q <= (crc_words[15:0] == 16'd1);
       end else if (crc_err_first) begin
         // Drop whatever waits in the address phase, as the second error cycle must be IDLE.
         crc_htrans_q <= HTRANS_IDLE;
       end else if (crc_err_second) begin
         if (crc_retry) begin
           {crc_haddr_q, crc_htrans_q, crc_left_q, crc_hburst_q, crc_beats_q} <=
-              burst_open(crc_restart_addr_q, crc_restart_words_q);
+              burst_open(crc_restart_addr_q, crc_restart_words_q,
+                         words_less_one(crc_restart_words_q, crc_restart_borrow_q));
+          crc_haddr_carry_q <= &crc_restart_addr_q[15:2];
+          crc_left_borrow_q <= (crc_restart_words_q[15:0] == 16'd1);
         end else if (crc_stop) begin
           crc_halt_q <= 1'b1;
         end
       end else if (crc_accept) begin
         if (crc_beats_q != 4'd0) begin
           crc_haddr_q  <= crc_haddr_next;
+          crc_haddr_carry_q <= &crc_haddr_next[15:2];
           crc_htrans_q <= HTRANS_SEQ;
           crc_beats_q  <= crc_beats_q - 1'b1;
-          crc_left_q   <= crc_left_q - 1'b1;
+          crc_left_q   <= crc_left_next;
+          crc_left_borrow_q <= (crc_left_q[15:0] == 16'd1);
         end else if (crc_left_q == {WORDS_W{1'b0}}) begin
           crc_htrans_q <= HTRANS_IDLE;
         end else if (crc_stop) begin
@@ -303,7 +339,9 @@ module mb_crc (
           crc_halt_q   <= 1'b1;
         end else begin
           {crc_haddr_q, crc_htrans_q, crc_left_q, crc_hburst_q, crc_beats_q} <=
-              burst_open(crc_haddr_next, crc_left_q);
+              burst_open(crc_haddr_next, crc_left_q, crc_left_next);
+          crc_haddr_carry_q <= &crc_haddr_next[15:2];
+          crc_left_borrow_q <= (crc_left_q[15:0] == 16'd1);
         end
       end
     end
@@ -363,6 +401,7 @@ module mb_crc (
       crc_burst_state_q   <= CRC_INIT;
       crc_restart_addr_q  <= 32'h0000_0000;
       crc_restart_words_q <= {WORDS_W{1'b0}};
+      crc_restart_borrow_q <= 1'b1;
       crc_retry_left_q    <= {RETRY_W{1'b0}};
     end else begin
       if (crc_start) begin
@@ -370,6 +409,7 @@ module mb_crc (
         crc_burst_state_q   <= CRC_INIT;
         crc_restart_addr_q  <= crc_base_q;
         crc_restart_words_q <= crc_words;
+        crc_restart_borrow_q <= crc_len_borrow_q;
         crc_retry_left_q    <= crc_retry_cfg_q;
       end else if (crc_retry) begin
         crc_state_q      <= crc_burst_state_q;
@@ -380,6 +420,7 @@ module mb_crc (
           crc_burst_state_q   <= crc_state_next;
           crc_restart_addr_q  <= crc_addr_s1 + 32'd4;
           crc_restart_words_q <= crc_left_s1;
+          crc_restart_borrow_q <= (crc_left_s1[15:0] == 16'd0);
           crc_retry_left_q    <= crc_retry_cfg_q;
         end
       end
@@ -429,12 +470,23 @@ module mb_crc (
   assign crc_wr = rb_sel_i && rb_wr_i;
   assign crc_rd = rb_sel_i && rb_rd_i;
 
+  // The end-of-image check and the borrow of the word count are taken with
+  // every write, from the values being written, which keeps their carry
+  // chains off the start path.
+  assign crc_base_d = (crc_wr && (rb_addr_i == OFF_BASE)) ? rb_wdata_i : crc_base_q;
+  assign crc_len_d = (crc_wr && (rb_addr_i == OFF_LEN)) ? rb_wdata_i : crc_len_q;
+  assign crc_image_end = {1'b0, crc_base_d} + {1'b0, crc_len_d};
+
   always @(posedge clk or negedge rst_clk_n) begin
     if (!rst_clk_n) begin
       crc_base_q      <= 32'h0000_0000;
       crc_len_q       <= 32'h0000_0000;
       crc_retry_cfg_q <= RETRY_RESET;
+      crc_over_q      <= 1'b0;
+      crc_len_borrow_q <= 1'b1;
     end else if (crc_wr) begin
+      crc_over_q <= (crc_image_end > ADDR_SPACE_END);
+      crc_len_borrow_q <= (crc_len_d[17:2] == 16'd0);
       case (rb_addr_i)
         OFF_BASE:  crc_base_q <= rb_wdata_i;
         OFF_LEN:   crc_len_q <= rb_wdata_i;

@@ -168,6 +168,8 @@ module mb_lbist_ctrl #(
   reg  [       2:0] lb_evt_q;
   reg  [      23:0] lb_evt_code_q;
   reg  [      23:0] lb_evt_item_q;
+  reg  [       7:0] lb_chk_code_q;  // start-time check, taken in S_CLEAN
+  reg  [       7:0] lb_chk_item_q;
 
   // LANE RESUME STATE
   reg  [2*NDOM-1:0] lb_lane_seg_q;
@@ -222,6 +224,11 @@ module mb_lbist_ctrl #(
   wire lb_in_run = lb_in_scan || (lb_state_q == S_ISO);
 
   // RUN CONTROL
+  // The timeout counts down in two halves, the upper one borrowing when the
+  // lower one is zero, to halve the borrow chain.
+  wire [31:0] lb_tmo_next = {
+    lb_tmo_q[31:16] - {15'd0, lb_tmo_q[15:0] == 16'd0}, lb_tmo_q[15:0] - 16'd1
+  };
   wire lb_stop = abort_i || ((timeout_i != 32'd0) && (lb_tmo_q == 32'd1));
   wire lb_iso_fail = |(iso_err_i & lb_dom_run_q);
   reg [1:0] lb_iso_err_dom;
@@ -268,9 +275,9 @@ module mb_lbist_ctrl #(
     lb_fail_item = {6'd0, pm_fail_dom_i, 8'd0, lb_misr_item};
     case (lb_state_q)
       S_CHECK: begin
-        lb_fail_set[EVT_CFG] = (chk_code_i != MB_CODE_NONE);
-        lb_fail_code[15:8]   = chk_code_i;
-        lb_fail_item[15:8]   = chk_item_i;
+        lb_fail_set[EVT_CFG] = (lb_chk_code_q != MB_CODE_NONE);
+        lb_fail_code[15:8]   = lb_chk_code_q;
+        lb_fail_item[15:8]   = lb_chk_item_q;
       end
       S_SELF_WAIT: lb_fail_set[EVT_SELFCHK] = lb_pm_fail;
       S_ISO: begin
@@ -327,6 +334,8 @@ module mb_lbist_ctrl #(
       lb_evt_q <= 3'd0;
       lb_evt_code_q <= 24'd0;
       lb_evt_item_q <= 24'd0;
+      lb_chk_code_q <= MB_CODE_NONE;
+      lb_chk_item_q <= 8'd0;
       lb_lane_seg_q <= {2 * NDOM{1'b0}};
       lb_lane_off_q <= {6 * NDOM{1'b0}};
       lb_lane_own_q <= {2 * NDOM{1'b0}};
@@ -341,7 +350,7 @@ module mb_lbist_ctrl #(
       lb_restore_q <= {NDOM{1'b0}};
       lb_save_q <= {NDOM{1'b0}};
       if (lb_in_run && (lb_tmo_q != 32'd0)) begin
-        lb_tmo_q <= lb_tmo_q - 1'b1;
+        lb_tmo_q <= lb_tmo_next;
       end
 
       case (lb_state_q)
@@ -366,7 +375,13 @@ module mb_lbist_ctrl #(
         end
 
         // Runs wait here while a domain left isolated by a warm reset is released.
+        // The configuration check is registered here and read in S_CHECK, one
+        // cycle later, to keep it off the state register's path. Its inputs
+        // cannot move in between, because register writes are refused
+        // while busy and the run and lane fields stay as they are.
         S_CLEAN: begin
+          lb_chk_code_q <= chk_code_i;
+          lb_chk_item_q <= chk_item_i;
           if (abort_i) begin
             lb_res_status_q <= MB_ST_ABORTED;
             lb_state_q <= S_DONE;

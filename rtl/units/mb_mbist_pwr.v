@@ -27,7 +27,9 @@ module mb_mbist_pwr #(
   /* verilator lint_on UNUSEDPARAM */
 
   reg     [ WT_W-1:0] held_q      [0:NLANE-1];
-  reg     [BUD_W-1:0] sum_q;
+  reg     [BUD_W-1:0] kept_q;  // held sum before the last grant
+  reg     [ WT_W-1:0] grant_weight_q;  // weight of the last grant
+  wire    [BUD_W-1:0] sum_q = kept_q + {{(BUD_W - WT_W) {1'b0}}, grant_weight_q};
 
   reg     [ WT_W-1:0] lane_weight [0:NLANE-1];
   reg     [MEM_W-1:0] lane_mem    [0:NLANE-1];
@@ -38,8 +40,7 @@ module mb_mbist_pwr #(
   reg     [MEM_W-1:0] pick_mem;
   reg     [BUD_W-1:0] released;
   reg     [BUD_W-1:0] kept;
-  reg     [BUD_W-1:0] lane_sum    [0:NLANE-1];
-  reg     [BUD_W-1:0] sum_next;
+  reg     [ WT_W-1:0] grant_weight;
   reg                 found;
   integer             l;
 
@@ -69,8 +70,8 @@ module mb_mbist_pwr #(
   end
 
   // HELD WEIGHT SUM
-  // The sum with each lane's weight is formed beside the fit compare and the
-  // grant only selects one, to keep the adder off the compare and pick path.
+  // A granted weight is added to the sum one cycle later, together with the
+  // releases, which keeps the adder behind the pick off the sum register.
   always @(*) begin
     released = {BUD_W{1'b0}};
     for (l = 0; l < NLANE; l = l + 1) begin
@@ -79,11 +80,10 @@ module mb_mbist_pwr #(
       end
     end
     kept = sum_q - released;
-    sum_next = kept;
+    grant_weight = {WT_W{1'b0}};
     for (l = 0; l < NLANE; l = l + 1) begin
-      lane_sum[l] = kept + {{(BUD_W - WT_W) {1'b0}}, lane_weight[l]};
       if (pick[l] && !heavy[l]) begin
-        sum_next = lane_sum[l];
+        grant_weight = lane_weight[l];
       end
     end
   end
@@ -92,7 +92,8 @@ module mb_mbist_pwr #(
     if (!rst_n) begin
       grant_o    <= {NLANE{1'b0}};
       skip_o     <= {NLANE{1'b0}};
-      sum_q      <= {BUD_W{1'b0}};
+      kept_q     <= {BUD_W{1'b0}};
+      grant_weight_q <= {WT_W{1'b0}};
       skip_evt_o <= 1'b0;
       skip_mem_o <= {MEM_W{1'b0}};
       for (l = 0; l < NLANE; l = l + 1) begin
@@ -101,7 +102,8 @@ module mb_mbist_pwr #(
     end else begin
       grant_o    <= pick & ~heavy;
       skip_o     <= pick & heavy;
-      sum_q      <= sum_next;
+      kept_q     <= kept;
+      grant_weight_q <= grant_weight;
       skip_evt_o <= |(pick & heavy);
       skip_mem_o <= pick_mem;
       for (l = 0; l < NLANE; l = l + 1) begin
