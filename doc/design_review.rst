@@ -352,8 +352,10 @@ Review of the crossings
 
 We went through every clock-domain crossing and every asynchronous set or
 clear that does not come straight from a reset synchronizer
-(``doc/internals.rst``). The case below was a real hazard. The others
-have their reasons in that table.
+(``doc/internals.rst``). X-1 below was a real hazard, and the others
+have their reasons in that table. X-2 was found later, when mutant M28
+of the mutant table showed that a spurious acknowledge lost a fault
+event.
 
 .. list-table::
    :header-rows: 1
@@ -380,6 +382,21 @@ have their reasons in that table.
        monitoring through the freeze.
      - ``clk_warm_order`` (both builds), ``clk_warm``; the reset-order
        assertion of the clock monitor checker
+   * - X-2
+     - The handshake of the clock monitor is reset while the core has a
+       loss event in flight (a reset of the ``clk`` side alone), and the
+       acknowledge synchronizer of the event crossing leaves reset at 1
+       instead of 0 (mutant M28). The core takes the level as an
+       acknowledge, clears the event's pending flag, and the event never
+       reaches mb_flt.
+     - Medium
+     - Each crossing keeps a flag for its outstanding request and passes an
+       acknowledge edge only while the flag is set, so an edge with no
+       request outstanding is ignored. The crossing checker asserts that
+       every acknowledge has a request outstanding and that a crossing
+       with none is ready.
+     - ``clk_lone_reset`` (both builds); the acknowledge and ready
+       assertions of the crossing checker
 
 Memory repair
 -------------

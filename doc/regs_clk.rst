@@ -474,7 +474,10 @@ Crossings
 Each crossing is a toggle request with a data word held by the sender, two
 synchronizer flops and an edge detector at the receiver, and a toggle
 acknowledge sent back the same way. A sender starts a new transfer only
-after the previous acknowledge has arrived. In the table, *n*\ R and *n*\ C
+after the previous acknowledge has arrived, and it is ready for one
+whenever no request is outstanding, from the end of its reset on. An
+acknowledge edge that arrives while no request is outstanding, such as one
+left by a synchronizer after a reset, is ignored. In the table, *n*\ R and *n*\ C
 mean *n* rising edges of ``clk_ref`` and ``clk``, and each figure can be one
 edge longer when a synchronizer flop resolves late.
 

@@ -132,14 +132,35 @@ module mb_clk_xing_chk #(
     input logic             src_rst_n,
     input logic             src_ready_o,
     input logic             src_valid_i,
+    input logic             src_ack_o,
     input logic [WIDTH-1:0] xs_data_q,
     input logic             dst_clk,
     input logic             dst_rst_n,
     input logic             dst_valid_o
 );
 
+  // OUTSTANDING REQUEST
+  logic outstanding_q;
+
+  always_ff @(posedge src_clk or negedge src_rst_n) begin
+    if (!src_rst_n) outstanding_q <= 1'b0;
+    else if (src_valid_i && src_ready_o) outstanding_q <= 1'b1;
+    else if (src_ack_o) outstanding_q <= 1'b0;
+  end
+
   a_data_held :
   assert property (@(posedge src_clk) disable iff (!src_rst_n) !src_ready_o |=> $stable(xs_data_q));
+
+  // From a random start state the crossing is unknown until its first
+  // reset, so these two wait for a clock edge that has seen the reset.
+  logic rst_seen_q = 1'b0;
+  always_ff @(posedge src_clk) if (!src_rst_n) rst_seen_q <= 1'b1;
+
+  a_ack_outstanding :
+  assert property (@(posedge src_clk) disable iff (!src_rst_n || !rst_seen_q) src_ack_o |-> outstanding_q);
+
+  a_ready_idle :
+  assert property (@(posedge src_clk) disable iff (!src_rst_n || !rst_seen_q) !outstanding_q |-> src_ready_o);
 
   a_dst_pulse :
   assert property (@(posedge dst_clk) disable iff (!dst_rst_n) dst_valid_o |=> !dst_valid_o);
@@ -220,6 +241,7 @@ bind mb_clk_xing mb_clk_xing_chk #(
     .src_rst_n  (src_rst_n),
     .src_ready_o(src_ready_o),
     .src_valid_i(src_valid_i),
+    .src_ack_o  (src_ack_o),
     .xs_data_q  (xs_data_q),
     .dst_clk    (dst_clk),
     .dst_rst_n  (dst_rst_n),

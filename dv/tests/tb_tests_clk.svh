@@ -17,6 +17,7 @@ task automatic run_test_clk(input string name, output bit found);
     `TB_TEST(clk_source_gap)
     `TB_TEST(clk_warm)
     `TB_TEST(clk_warm_order)
+    `TB_TEST(clk_lone_reset)
     `TB_TEST(clk_config)
     `TB_TEST(clk_load)
     `TB_TEST(clk_held_stop)

@@ -1025,6 +1025,64 @@ task automatic test_clk_warm_order();
   clkm_check_registers("warm order: after the reset");
 endtask
 
+// HANDSHAKE RESET WITH AN EVENT IN FLIGHT
+// The monitor's handshake goes into reset one nanosecond after the core has
+// sent a loss event, before the clk side can take it, as in a reset of the
+// clk side alone. The core keeps the event pending and sends it once more
+// after the handshake recovers. The top cannot reset one side alone, so the
+// test forces the combined reset inside the monitor, which leaves the core
+// and every other unit running.
+task automatic test_clk_lone_reset();
+  int child;
+  int sent;
+  bit done;
+
+  child = (BUILD == 1) ? 1 : 2;
+  clkm_reset(1'b1);
+  if (BUILD == 1) begin
+    clk_model.set_cfg(1, 32'h07);
+    clk_model.ready[1] = 1536;
+    clk_model.lock[1]  = 1024;
+  end
+  clkm_program();
+  clkm_plan_sources();
+  @(posedge clk);
+  clkm_post_start(CLKM_STG_CLK);
+  clkm_model_plain();
+  clk_model.run(8_192);
+  clkm_post_predict();
+  clkm_post_wait("lone reset: first stage");
+  check_bank("lone reset: first stage");
+
+`ifdef MB_TB_GATE
+  $fatal(1, "clk_lone_reset forces a reset inside the RTL and does not run on a netlist");
+`else
+  // the child fails in MON and its event is cut off in flight
+  sent = 0;
+  done = 1'b0;
+  clkm_stop(child);
+  @(posedge dut.u_clk.u_core.evt_busy_q);
+  #1ns;
+  force dut.u_clk.rst_both_n = 1'b0;
+  fork
+    begin
+      repeat (12) @(posedge clk);
+      release dut.u_clk.rst_both_n;
+      ref_clocks(200);
+      done = 1'b1;
+    end
+    while (!done) begin
+      @(posedge clk);
+      if (dut.u_clk.flt_evt_o[0] === 1'b1) begin
+        sent++;
+        check_eq("lone reset: event item", dut.u_clk.flt_item_o[7:0], 8'(child));
+      end
+    end
+  join
+  check_eq("lone reset: loss events after the handshake reset", sent, 1);
+`endif
+endtask
+
 // CONFIGURATION ERRORS, STAGE WATCHDOG AND STOP
 task automatic clk_config_case(input string what, input logic [7:0] item);
   logic [31:0] data;

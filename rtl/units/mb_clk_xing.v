@@ -18,6 +18,7 @@ module mb_clk_xing #(
   reg              xs_req_q;
   reg  [WIDTH-1:0] xs_data_q;
   reg              xs_ack_prev_q;
+  reg              xs_wait_q;  // request sent, acknowledge not yet seen
   wire             xs_ack_s2;
 
   // DESTINATION SIDE
@@ -26,18 +27,24 @@ module mb_clk_xing #(
   wire             xd_new;
 
   assign src_ready_o = (xs_req_q == xs_ack_s2);
-  assign src_ack_o   = (xs_ack_s2 != xs_ack_prev_q);
+  // An acknowledge edge counts only while a request is outstanding, so a
+  // synchronizer that leaves reset at the wrong level cannot end a transfer.
+  assign src_ack_o   = xs_wait_q && (xs_ack_s2 != xs_ack_prev_q);
 
   always @(posedge src_clk or negedge src_rst_n) begin
     if (!src_rst_n) begin
       xs_req_q      <= 1'b0;
       xs_data_q     <= {WIDTH{1'b0}};
       xs_ack_prev_q <= 1'b0;
+      xs_wait_q     <= 1'b0;
     end else begin
       xs_ack_prev_q <= xs_ack_s2;
       if (src_valid_i && src_ready_o) begin
         xs_req_q  <= ~xs_req_q;
         xs_data_q <= src_data_i;
+        xs_wait_q <= 1'b1;
+      end else if (src_ack_o) begin
+        xs_wait_q <= 1'b0;
       end
     end
   end
