@@ -464,3 +464,15 @@ specification answers, each with the test that shows the fix.
        repair, and a mismatch is a chain fault with the memory of the
        first bad bit as item.
      - ``rep_rp5``, ``rep_load_run``
+   * - RP6
+     - A memory that the run does not test is in functional use while
+       the chain loads. Every collar held its functional port through
+       the whole load, so a request to it waited up to 1,349 cycles,
+       although only the update pulse changes a macro's active repair.
+     - Medium
+     - Only the memories under test are held through a load. Every
+       other collar, and every collar in a repair-load run, is held
+       only in a short window around ``rep_upd_o``, long enough that a
+       request taken before it has reached its macro and returned its
+       data before the update.
+     - ``rep_fn_load``, the repair unit testbench

@@ -113,7 +113,9 @@ Proofs
        ``load_ok_o`` in cycle ``2N + 5``, a mismatch ends it two cycles
        later with ``load_fault_o`` and the memory of the first bad bit,
        and an abort or freeze ends it in the next cycle. Shift and update
-       are never together and never in a second frozen cycle. The file of
+       are never together and never in a second frozen cycle.
+       ``upd_hold_o`` is high in the three cycles before every update and
+       only in cycles ``2N + 1`` to ``2N + 3`` of a load. The file of
        mb_mbist_rep holds through the freeze, a load and a refused write.
      - Loader with 3 memories of 4-bit words (``N`` = 12), window and
        file as built with 2 memories

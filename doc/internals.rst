@@ -491,11 +491,20 @@ mb_mbist instantiates. Its register bus is that of window 10.
      - 1, 1, 4
      - Valid with ``load_done_o``: the macros were updated, or the echo
        mismatched at the bit of memory ``load_mem_o``
+   * - ``upd_hold_o``
+     - 1
+     - High from three cycles before ``rep_upd_o`` to the cycle before
+       it. Falls in the cycle after the loader stops on an abort, the
+       freeze or a registered mismatch
    * - ``irq_o``
      - 1
      - ``STATUS.REPAIRED`` and ``CTRL.IRQ_EN``. mb_top ORs it into the
        register interrupt that mb_flt registers into ``irq_o``
 
-The flow raises the hold input of every collar from the cycle before
-``load_i`` until ``load_busy_o`` falls, so functional ready is low from
-the ``load_i`` cycle to the cycle after the load ends.
+The flow keeps the ``MEM_EN`` mask of a destructive run and raises the
+hold input of those collars from the cycle before ``load_i`` until
+``load_busy_o`` falls, so their functional ready is low from the
+``load_i`` cycle to the cycle after the load ends. It ORs
+``upd_hold_o`` into the hold input of every collar. The collar registers
+its ready, so ``upd_hold_o`` leads the window of ``fn_ready_o`` by one
+cycle.

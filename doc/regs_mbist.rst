@@ -401,9 +401,12 @@ is low in these cases:
 * while a lane holds the memory, and for two cycles after the release;
 * while a transparent word is dirty, and in the cycle after the macro
   has taken its restore write;
-* while the repair chain is loaded, from the cycle in which the load
-  starts to the cycle after its end, so a request accepted just before
-  reaches the macro ahead of the first shift.
+* for a memory under test of a destructive run with repair, while the
+  repair chain is loaded, from the cycle in which the load starts to the
+  cycle after its end, so a request accepted just before reaches the
+  macro ahead of the first shift;
+* for every other memory, in the window around the update pulse of a
+  load (see *Repair word and chain* in the repair section).
 
 ``fn_ready_o`` is the AND of a flop and the freeze, which is itself a
 flop of the reset controller. It falls in the first freeze cycle, so

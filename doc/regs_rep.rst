@@ -74,8 +74,18 @@ sent for, ``NMEM - 1 - k / 42`` for shift ``k`` of the pass.
 A load that is stopped, aborted or cut by a warm reset never pulses
 ``rep_upd_o``. The freeze stops shifting at once.
 
-While a load runs, every collar holds ``fn_ready_o`` low, so a
-functional request waits and is never dropped.
+Shifting leaves the repair latches alone, so a functional access only
+has to stay clear of the update. A collar whose memory is under test in
+a destructive run holds ``fn_ready_o`` low through each load of the run
+(see *Collar timing* in the memory-test section). Every other collar, and
+every collar in a repair-load run, holds ``fn_ready_o`` low only from two
+cycles before ``rep_upd_o`` through the cycle of ``rep_upd_o``. A request
+taken before that window reaches its macro two cycles before the update
+at the latest, and its read data is registered before the update edge,
+so no functional access reaches a macro from the cycle before
+``rep_upd_o`` to the cycle after it. A request that meets the window
+waits and is never dropped. A load that ends without an update drops the
+hold when it ends.
 
 Load timing
 ~~~~~~~~~~~

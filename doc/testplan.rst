@@ -947,8 +947,13 @@ update pulses. The bound checker ``tb_rep_chain_chk`` asserts at the
 top's ports that shift and update are never high together, that an
 update is a one-cycle pulse, that it follows two passes of
 ``42 * NMEM`` shifts in which the second pass was sent equal to the first
-and came back unchanged, and that ``fn_ready_o`` is low in every shift
-and update cycle.
+and came back unchanged, that every ``fn_ready_o`` is low in the window
+before the update that the repair section gives, and that no macro is
+accessed from the cycle before the update to the cycle after it. The
+window length is taken from the transaction-level model. The engine's
+bound checker asserts that the memories under test are held through
+each load and that any other memory is held only while the loader holds
+for the update.
 
 The expected verdicts come from ``dv/model/bira_model.py``. It tries
 every choice of up to two failing rows and two failing bits, with
@@ -1036,9 +1041,10 @@ state (repaired, unrepairable, or a faulty spare again).
      - A full flow, then a second one on random memories with the faults
        left in place. The tested memories are analyzed afresh from the
        raw array, and the others keep their entries and their macros'
-       repair. Functional traffic to the untested memories waits through
-       the loads and reads the repaired words. Unrepairable memories are
-       always tested again. Both builds
+       repair. Functional traffic to the untested memories is taken while
+       the chain shifts, waits no longer than the model's update window
+       and reads the repaired words. Unrepairable memories are always
+       tested again. Both builds
      - Memory repair: Flow of a destructive run
    * - ``rep_sram_model``
      - The macro model alone, with repair words forced into two macros.
@@ -1164,10 +1170,15 @@ model.
      - Memory repair: Flow of a destructive run (stop, abort and warm
        reset), Repair word and chain
    * - ``rep_fn_load``
-     - Functional writes and reads to a memory not under test, placed
-       while the empty load and the solution's load shift. No request is
-       accepted while ``rep_shift_o`` is high, none is lost, and the data
-       is correct. Both builds
+     - Back-to-back functional writes and reads to a memory not under
+       test, from the first shift of the empty load and of the solution's
+       load to beyond the update, and a read of the memory under test
+       placed in the empty load. The stream is taken while the chain
+       shifts and waits at each update exactly as long as the model
+       predicts, and the read of the memory under test is not taken while
+       the chain shifts. A repair-load run then streams to both memories,
+       which wait only at the update. None is lost and the data is
+       correct. Both builds
      - Memory repair: Repair word and chain (functional ready during a
        load)
    * - ``rep_load_run``

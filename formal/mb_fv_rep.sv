@@ -18,6 +18,7 @@ module mb_fv_rep;
   localparam [AGE_W-1:0] T_SHIFT = 3;  // first shift, in cycles after load_i
   localparam [AGE_W-1:0] T_UPDATE = 2 * N + 4;
   localparam [AGE_W-1:0] T_DONE = 2 * N + 5;
+  localparam [AGE_W-1:0] T_HOLD = 2 * N + 1;  // first cycle of upd_hold_o
   localparam [AGE_W-1:0] SHIFTS = 2 * N;
 
   // FREE INPUTS
@@ -168,6 +169,7 @@ module mb_fv_rep;
   wire         rep_shift;
   wire         rep_sdo;
   wire         rep_upd;
+  wire         upd_hold;
   wire         load_sdi;
   reg  [N-1:0] file_q = '0;
 
@@ -193,7 +195,8 @@ module mb_fv_rep;
       .rep_shift_o (rep_shift),
       .rep_sdo_o   (rep_sdo),
       .rep_sdi_i   (load_sdi),
-      .rep_upd_o   (rep_upd)
+      .rep_upd_o   (rep_upd),
+      .upd_hold_o  (upd_hold)
   );
 
   // LOAD MODEL
@@ -261,6 +264,7 @@ module mb_fv_rep;
   reg frz_q = 1'b0;
   reg ret_q = 1'b0;
   reg hold_q = 1'b0;
+  reg [2:0] upd_hold_q = 3'd0;  // upd_hold_o in the three cycles before
   reg [WORD_W*NMEM-1:0] word_q = '0;
   reg [2*NMEM-1:0] state_q = '0;
 
@@ -269,6 +273,7 @@ module mb_fv_rep;
   always @(posedge clk) begin
     frz_q <= frz;
     ret_q <= ret_n;
+    upd_hold_q <= {upd_hold_q[1:0], rst_n && upd_hold};
     hold_q  <= (rst_n && rep_busy && !rep_done) || (sw_file_wr && !sol_wr && (flow_busy || rep_busy));
     word_q <= sol_word;
     state_q <= sol_state;
@@ -294,6 +299,8 @@ module mb_fv_rep;
   wire ok_frz = !(frz && frz_q) || (!rep_shift && !rep_upd);
   wire ok_file = !(ret_q && ret_n && (frz_q || hold_q)) || file_held;
   wire ok_rep_exclusive = !(rep_shift_full && rep_upd_full);
+  wire ok_hold_before = !rep_upd || (upd_hold_q == 3'b111);
+  wire ok_hold_window = !upd_hold || (in_load_q && (age_q >= T_HOLD) && (age_q < T_UPDATE));
   wire ok_rep_frz = !(frz && frz_q) || (!rep_shift_full && !rep_upd_full);
 
 `ifdef FORMAL
@@ -316,6 +323,8 @@ module mb_fv_rep;
       p_frz : assert (ok_frz);
       p_rep_exclusive : assert (ok_rep_exclusive);
       p_rep_frz : assert (ok_rep_frz);
+      p_hold_before : assert (ok_hold_before);
+      p_hold_window : assert (ok_hold_window);
     end
     if (started_q) begin
       p_file : assert (ok_file);
@@ -400,6 +409,19 @@ module mb_fv_rep;
 
   a_rep_frz :
   assert property (@(posedge clk) disable iff (!rst_n) frz ##1 frz |-> !rep_shift_full && !rep_upd_full);
+
+  a_hold_before :
+  assert property (@(posedge clk) disable iff (!rst_n) rep_upd |-> $past(
+      upd_hold, 3
+  ) && $past(
+      upd_hold, 2
+  ) && $past(
+      upd_hold
+  ));
+
+  a_hold_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      upd_hold |-> in_load_q && (age_q >= T_HOLD) && (age_q < T_UPDATE));
 `endif
 
 endmodule

@@ -25,7 +25,9 @@ module mb_mbist_chk #(
     input logic              flow_lane_start,
     input logic [  NMEM-1:0] flow_mask,
     input logic [  NGRP-1:0] lane_fin,
-    input logic              hold,
+    input logic [  NMEM-1:0] hold,
+    input logic              upd_hold,
+    input logic              load_run,
     input logic              load,
     input logic              load_busy,
     input logic              load_done,
@@ -121,11 +123,23 @@ module mb_mbist_chk #(
   a_load_ends :
   assert property (@(posedge clk) disable iff (!rst_n) load |-> ##[1:$] load_done);
 
-  a_ready_held :
-  assert property (@(posedge clk) disable iff (!rst_n) (hold || load_busy) |=> fn_ready == '0);
+  // MEM_EN cannot change while the engine is busy. A repair-load run tests
+  // no memory.
+  logic [NMEM-1:0] tested;
+  assign tested = load_run ? '0 : mem_en;
 
-  a_ready_before_load :
-  assert property (@(posedge clk) disable iff (!rst_n) load |-> hold && $past(hold));
+  a_ready_held :
+  assert property (@(posedge clk) disable iff (!rst_n) hold != '0 |=> (fn_ready & $past(hold)) == '0);
+
+  a_tested_held_in_load :
+  assert property (@(posedge clk) disable iff (!rst_n) (flow_busy && load_busy) |-> (hold & tested) == tested);
+
+  a_tested_held_before_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    load |-> ((hold & tested) == tested) && (($past(hold) & tested) == tested));
+
+  a_others_held_for_update :
+  assert property (@(posedge clk) disable iff (!rst_n) (hold & ~tested) != '0 |-> upd_hold && load_busy);
 
   // COVERAGE
   c_abort_run :
@@ -166,6 +180,8 @@ bind mb_mbist mb_mbist_chk #(
     .flow_mask      (flow_mask),
     .lane_fin       (lane_fin),
     .hold           (flow_hold),
+    .upd_hold       (upd_hold),
+    .load_run       (run_load_q),
     .load           (load),
     .load_busy      (load_busy),
     .load_done      (load_done),

@@ -8,10 +8,12 @@ module tb_rep_chain_chk #(
     input logic rep_upd,
     input logic rep_sdo,
     input logic rep_sdi,
-    input logic [NMEM-1:0] fn_ready
+    input logic [NMEM-1:0] fn_ready,
+    input logic [NMEM-1:0] ram_cs
 );
 
   localparam int LOAD_BITS = 42 * NMEM;
+  localparam int HOLD = mb_tlm_pkg::REP_UPD_HOLD;
 
   // SHIFT HISTORY
   // The bits sent and received at the latest 2 * LOAD_BITS shifts. An update
@@ -21,6 +23,13 @@ module tb_rep_chain_chk #(
   logic        upd_q;
   int unsigned updates;
   int unsigned violations;
+
+  // UPDATE WINDOW
+  // fn_ready_o of every collar is low from HOLD cycles before rep_upd_o
+  // through rep_upd_o, so no macro is accessed from HOLD - 1 cycles before
+  // the update to the cycle after it.
+  logic [NMEM-1:0] ready_hist[HOLD];  // [0] is the cycle before
+  logic [NMEM-1:0] cs_hist[HOLD];
 
   task automatic violation(input string msg);
     violations++;
@@ -32,15 +41,37 @@ module tb_rep_chain_chk #(
       sent.delete();
       received.delete();
       upd_q <= 1'b0;
+      foreach (ready_hist[i]) begin
+        ready_hist[i] <= '0;
+        cs_hist[i] <= '0;
+      end
     end else begin
       upd_q <= rep_upd;
+      ready_hist[0] <= fn_ready;
+      cs_hist[0] <= ram_cs;
+      for (int i = 1; i < HOLD; i++) begin
+        ready_hist[i] <= ready_hist[i-1];
+        cs_hist[i] <= cs_hist[i-1];
+      end
 
       if ($isunknown(rep_shift) || $isunknown(rep_upd)) begin
         violation($sformatf("rep_shift_o %b, rep_upd_o %b", rep_shift, rep_upd));
       end else begin
         if (rep_shift && rep_upd) violation("rep_shift_o and rep_upd_o high together");
-        if ((rep_shift || rep_upd) && fn_ready !== '0) begin
-          violation($sformatf("fn_ready_o %h during a load", fn_ready));
+        if (rep_upd) begin
+          if (fn_ready !== '0) violation($sformatf("fn_ready_o %h with rep_upd_o", fn_ready));
+          if (ram_cs !== '0) violation($sformatf("ram_cs_o %h with rep_upd_o", ram_cs));
+          for (int i = 0; i < HOLD; i++) begin
+            if (ready_hist[i] !== '0) begin
+              violation($sformatf("fn_ready_o %h %0d cycles before rep_upd_o", ready_hist[i], i + 1));
+            end
+            if (i < HOLD - 1 && cs_hist[i] !== '0) begin
+              violation($sformatf("ram_cs_o %h %0d cycles before rep_upd_o", cs_hist[i], i + 1));
+            end
+          end
+        end
+        if (upd_q === 1'b1 && ram_cs !== '0) begin
+          violation($sformatf("ram_cs_o %h in the cycle after rep_upd_o", ram_cs));
         end
         if (rep_upd && upd_q === 1'b1) violation("rep_upd_o high for two cycles");
 
@@ -93,5 +124,6 @@ bind mb_top tb_rep_chain_chk #(
     .rep_upd  (rep_upd_o),
     .rep_sdo  (rep_sdo_o),
     .rep_sdi  (rep_sdi_i),
-    .fn_ready (fn_ready_o)
+    .fn_ready (fn_ready_o),
+    .ram_cs   (ram_cs_o)
 );

@@ -4,6 +4,12 @@ localparam int REP_ROW_WORDS = 8;  // words of one row, addr >> 3 is the row
 localparam int REP_LOAD_SLACK = 64;  // request to the first shift and last shift to the update
 localparam int REP_MARCH_SLACK = 400;  // lane start, holding time and drain of one March step
 
+// A collar that is not under test holds fn_ready_o low from this many cycles
+// before rep_upd_o through the cycle of rep_upd_o. A request it took earlier
+// reaches its macro one cycle later, so no functional access reaches a macro
+// from REP_UPD_HOLD - 1 cycles before the update to the cycle after it.
+localparam int REP_UPD_HOLD = 2;
+
 typedef enum int {
   REP_SLOT_NONE,
   REP_SLOT_ROW,
@@ -517,6 +523,20 @@ class mb_tlm_rep extends mb_tlm_mem;
     end
     updates++;
     return 1'b1;
+  endfunction
+
+  // FUNCTIONAL HOLD
+  // load_held(): memories whose functional port is held through every load
+  // of the latest run. A repair-load run tests nothing.
+  function logic [15:0] load_held();
+    return (flow_run && loads != 0) ? mem_en : '0;
+  endfunction
+
+  // fn_load_wait(m): longest wait of a request to memory m over a load that
+  // ends with the update, in cycles
+  function int fn_load_wait(int m);
+    if (load_held()[m]) return load_cycles() + 7;
+    return REP_UPD_HOLD + 1;
   endfunction
 
   // PHASES

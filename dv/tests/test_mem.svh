@@ -196,6 +196,7 @@ bit              mem_overwritten [MB_NMEM];  // it did, and the scoreboard still
 int unsigned     mem_test_ops    [MB_NMEM];  // test accesses seen at the macro
 longint unsigned mem_test_last   [MB_NMEM];  // cycle of the latest one
 longint unsigned mem_fn_wait_max;  // longest wait of an accepted request
+longint unsigned mem_fn_wait_mem [MB_NMEM];  // the same for each memory
 
 // Test accesses of one memory, kept while mem_capture is set.
 typedef struct {
@@ -262,6 +263,7 @@ always @(posedge clk) begin
       req = mem_fn_queue[m].pop_front();
       mem_fn_accepts[m]++;
       if (cycle - mem_fn_valid_since[m] > mem_fn_wait_max) mem_fn_wait_max = cycle - mem_fn_valid_since[m];
+      if (cycle - mem_fn_valid_since[m] > mem_fn_wait_mem[m]) mem_fn_wait_mem[m] = cycle - mem_fn_valid_since[m];
       mem_sb_settle(m);
       if (req.we) begin
         mem_sb[m][req.addr] = (mem_sb[m][req.addr] & ~req.mask) | (req.data & req.mask);

@@ -815,21 +815,51 @@ task automatic test_rep_cut_supply();
 endtask
 
 // FUNCTIONAL REQUESTS DURING A LOAD
-// Every collar holds ready low while the chain shifts, also on memories
-// that are not under test. The requests wait and return the right data.
-int unsigned rep_ready_in_shift;
+// A memory under test is held through every load of its run, and any other
+// memory only around the update pulse. Back-to-back requests to another
+// memory run on while the chain shifts and wait at the update.
+int unsigned rep_shift_accepts[MB_NMEM];
 
 always @(posedge clk) begin
-  if (rep_shift === 1'b1 && (fn_ready & fn_valid) != 0) rep_ready_in_shift <= rep_ready_in_shift + 1;
+  for (int k = 0; k < MB_NMEM; k++) begin
+    if (rep_shift === 1'b1 && fn_valid[k] === 1'b1 && fn_ready[k] === 1'b1) begin
+      rep_shift_accepts[k] <= rep_shift_accepts[k] + 1;
+    end
+  end
 end
+
+// rep_fn_stream(m, count, what): writes and reads with no gap, until every
+// answer of memory m is back
+task automatic rep_fn_stream(input int m, input int count, input string what);
+  int unsigned waited;
+  for (int i = 0; i < count; i++) begin
+    if (i % 2 == 0) mem_fn_push(m, 1'b1, 12'h300 + i % 64, {$urandom, $urandom}, {$urandom, $urandom});
+    else mem_fn_push(m, 1'b0, 12'h300 + (i / 2) % 64);
+  end
+  waited = 0;
+  while ((mem_fn_queue[m].size() != 0 || mem_fn_reads[m].size() != 0) && waited < 2 * count + 100) begin
+    @(posedge clk);
+    waited++;
+  end
+  check(mem_fn_queue[m].size() == 0 && mem_fn_reads[m].size() == 0, $sformatf(
+        "%s: memory %0d still holds %0d requests and %0d reads", what, m, mem_fn_queue[m].size(),
+        mem_fn_reads[m].size()));
+endtask
+
+task automatic rep_fn_clear();
+  foreach (rep_shift_accepts[k]) rep_shift_accepts[k] = 0;
+  foreach (mem_fn_wait_mem[k]) mem_fn_wait_mem[k] = 0;
+endtask
 
 task automatic test_rep_fn_load();
   int m;
   int other;
+  int count;
   string what;
   what = "fn_load";
   m = (MB_NMEM > 4) ? 4 : 0;
   other = (MB_NMEM > 4) ? 12 : 2;
+  count = 2 * REP_CHAIN + 64;  // from the first shift to beyond the update
   rep_begin();
   mem_model.mem_en = 16'(1 << m);
   rep_config();
@@ -839,28 +869,32 @@ task automatic test_rep_fn_load();
   seq_configure();
   mem_model.run_destructive();
   rep_mark();
-  rep_ready_in_shift = 0;
+  rep_fn_clear();
   mem_destructive[m] = 1'b1;
   post_start_key();
 
-  // requests land in the empty load and in the load of the solution
+  // the empty load, with a read of the memory under test that waits for its March
   wait (rep_shift === 1'b1);
-  mem_fn_push(other, 1'b1, 12'h333, 64'hDEAD_BEEF_0000_FFFF, 64'hFFFF_0000_FFFF_0000);
-  mem_fn_push(other, 1'b0, 12'h333);
-  mem_fn_push(other, 1'b0, 12'h334);
-  mem_fn_drain(4 * REP_CHAIN, {what, "_empty_load"});
-  wait (rep_shifts - rep_shifts_base > 2 * REP_CHAIN + 10);
-  mem_fn_push(other, 1'b0, 12'h333);
-  mem_fn_push(other, 1'b1, 12'h335, 64'h1111_2222_3333_4444);
-  mem_fn_push(other, 1'b0, 12'h335);
-  mem_fn_drain(4 * REP_CHAIN, {what, "_load"});
-  check_eq({what, ": accepts while shifting"}, rep_ready_in_shift, 0);
-  figure("fn_load_wait_max_cycles", mem_fn_wait_max);
+  mem_fn_push(m, 1'b0, 12'h222);
+  rep_fn_stream(other, count, {what, "_empty_load"});
+
+  // the load of the solution
+  wait (rep_shifts - rep_shifts_base > 2 * REP_CHAIN);
+  rep_fn_stream(other, count, {what, "_load"});
+  check_eq({what, ": requests to the memory under test taken while shifting"},
+           rep_shift_accepts[m], 0);
+  check(rep_shift_accepts[other] >= 2 * REP_CHAIN, $sformatf(
+        "%s: only %0d requests to memory %0d taken while shifting", what,
+        rep_shift_accepts[other], other));
+  check_eq({what, ": longest wait of memory not under test"}, mem_fn_wait_mem[other],
+           mem_model.fn_load_wait(other));
+  figure("fn_load_wait_max_cycles", mem_fn_wait_mem[other]);
   begin
     bit done;
     wait_post_done(mem_model.run_ops() + mem_model.run_slack() + 20_000, done);
     check(done, {what, ": POST did not finish"});
   end
+  mem_fn_drain(100, {what, "_under_test"});
   mem_model.stage(tlm, 100_000);
   tlm.post();
   mem_model.events(tlm);
@@ -869,6 +903,32 @@ task automatic test_rep_fn_load();
   tlm.reg_status = tlm.reg_status & 8'h03;
   rep_check(what);
   mem_compare_macro(other, what);
+
+  // a repair-load run tests no memory, so both are held only at the update
+  rep_fn_clear();
+  fork
+    rep_load_run({what, "_run"});
+    begin
+      wait (rep_shift === 1'b1);
+      fork
+        rep_fn_stream(m, count, {what, "_run"});
+        rep_fn_stream(other, count, {what, "_run"});
+      join
+    end
+  join
+  rep_check({what, "_run"});
+  for (int i = 0; i < 2; i++) begin
+    int k;
+    k = (i == 0) ? m : other;
+    check(rep_shift_accepts[k] >= REP_CHAIN, $sformatf(
+          "%s_run: only %0d requests to memory %0d taken while shifting", what,
+          rep_shift_accepts[k], k));
+    check_eq($sformatf("%s_run: longest wait of memory %0d", what, k), mem_fn_wait_mem[k],
+             mem_model.fn_load_wait(k));
+  end
+  figure("fn_load_run_wait_max_cycles", mem_fn_wait_mem[other]);
+  check_flt(what);
+  mem_compare_macro(other, {what, "_run"});
 endtask
 
 // REPAIR-LOAD RUN FROM SOFTWARE'S SOLUTIONS

@@ -713,9 +713,10 @@ task automatic test_rep_random_subset();
   if (subset == 0) subset = 16'h1;
   note($sformatf("second flow on memories %h", subset));
 
-  // Traffic to the untested memories waits through the loads and is
-  // answered from the repaired words.
+  // Traffic to the untested memories runs on while the chain shifts, waits
+  // only at the updates and is answered from the repaired words.
   mem_fn_wait_max = 0;
+  rep_fn_clear();
   for (int m = 0; m < MB_NMEM; m++) begin
     if (!subset[m]) mem_fn_random(m, 1000, $urandom_range(4095), 16);
   end
@@ -723,7 +724,16 @@ task automatic test_rep_random_subset();
   mem_fn_drain(4_000, "traffic to the untested memories");
   figure("rep_subset_fn_wait_max_cycles", mem_fn_wait_max);
   if (subset != 16'((1 << MB_NMEM) - 1)) begin
-    check(mem_fn_wait_max >= 2 * 42 * MB_NMEM, "no functional request waited through a load");
+    int unsigned taken;
+    taken = 0;
+    for (int m = 0; m < MB_NMEM; m++) begin
+      if (subset[m]) continue;
+      taken += rep_shift_accepts[m];
+      check(mem_fn_wait_mem[m] <= mem_model.fn_load_wait(m), $sformatf(
+            "memory %0d: a functional request waited %0d cycles, the model allows %0d", m,
+            mem_fn_wait_mem[m], mem_model.fn_load_wait(m)));
+    end
+    check(taken != 0, "no functional request was taken while the chain shifted");
   end
 endtask
 

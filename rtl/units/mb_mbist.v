@@ -169,7 +169,8 @@ module mb_mbist #(
   wire [  NMEM-1:0] flow_mask;
   wire              flow_ana_en;
   wire [4*NMEM-1:0] flow_avail;
-  wire              flow_hold;
+  wire [  NMEM-1:0] flow_hold;
+  wire              upd_hold;
   wire              flow_repaired;
   wire              flow_chain;
   wire [ MEM_W-1:0] flow_chain_mem;
@@ -632,6 +633,7 @@ module mb_mbist #(
       .load_o      (load),
       .load_abort_o(load_abort),
       .hold_o      (flow_hold),
+      .upd_hold_i  (upd_hold),
       .load_busy_i (load_busy),
       .load_done_i (load_done),
       .load_fault_i(load_fault),
@@ -683,6 +685,7 @@ module mb_mbist #(
       .rep_sdo_o      (rep_sdo_o),
       .rep_sdi_i      (rep_sdi_i),
       .rep_upd_o      (rep_upd_o),
+      .upd_hold_o     (upd_hold),
       .irq_o          (rep_irq_o)
   );
 

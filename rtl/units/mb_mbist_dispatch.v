@@ -41,7 +41,7 @@ module mb_mbist_dispatch #(
     input  wire [    PAUSE_W-1:0] pause_i,
     input  wire [   NUC*UC_W-1:0] ucode_i,
     // repair
-    input  wire                   hold_i,
+    input  wire [       NMEM-1:0] hold_i,
     input  wire                   ana_en_i,
     input  wire [     4*NMEM-1:0] avail_i,
     output wire [       NGRP-1:0] res_valid_o,
@@ -286,7 +286,7 @@ module mb_mbist_dispatch #(
           .ram_wdata_o  (ram_wdata_o[m*MEM_DW+:MEM_DW]),
           .ram_wmask_o  (ram_wmask_o[m*MEM_DW+:MEM_DW]),
           .ram_rdata_i  (ram_rdata_i[m*MEM_DW+:MEM_DW]),
-          .hold_i       (hold_i),
+          .hold_i       (hold_i[m]),
           .tst_own_i    (gb_own_q[m]),
           .tst_valid_i  (gb_valid_q[GRP] && gb_mem_q[GRP*LM_W+:LM_W] == IDX[LM_W-1:0]),
           .tst_we_i     (gb_we_q[GRP]),

@@ -42,7 +42,8 @@ module mb_mbist_flow #(
     // loader
     output reg                            load_o,
     output wire                           load_abort_o,
-    output wire                           hold_o,
+    output wire [               NMEM-1:0] hold_o,
+    input  wire                           upd_hold_i,
     input  wire                           load_busy_i,
     input  wire                           load_done_i,
     input  wire                           load_fault_i,
@@ -99,6 +100,7 @@ module mb_mbist_flow #(
   reg     [           2:0] state_q;
   reg     [           1:0] step_q;
   reg                      load_only_q;
+  reg     [      NMEM-1:0] test_mask_q;  // MEM_EN of a destructive run
   reg                      abort_q;
   reg     [           2:0] settle_q;
   reg     [      NMEM-1:0] wr_pend_q;
@@ -133,8 +135,12 @@ module mb_mbist_flow #(
   assign ana_en_o     = ana_step && ((state_q == F_MARCH) || (state_q == F_SETTLE));
   assign load_abort_o = stop;
 
-  // Ready falls one cycle before the load starts, so no functional access meets a shift.
-  assign hold_o       = (state_q == F_HOLD) || (state_q == F_LOAD) || load_busy_i;
+  // A memory under test is held from the cycle before the load starts, so no
+  // functional access meets a shift. Shifting leaves the active repair alone,
+  // so every other memory is held only around the update.
+  wire load_hold = (state_q == F_HOLD) || (state_q == F_LOAD) || load_busy_i;
+
+  assign hold_o = (test_mask_q & {NMEM{load_hold}}) | {NMEM{upd_hold_i}};
 
   genvar g;
   generate
@@ -307,6 +313,7 @@ module mb_mbist_flow #(
       state_q      <= F_IDLE;
       step_q       <= STEP_ANA;
       load_only_q  <= 1'b0;
+      test_mask_q  <= {NMEM{1'b0}};
       abort_q      <= 1'b0;
       settle_q     <= 3'd0;
       wr_pend_q    <= {NMEM{1'b0}};
@@ -335,6 +342,7 @@ module mb_mbist_flow #(
         F_IDLE: begin
           if (start_i) begin
             load_only_q <= load_only_i;
+            test_mask_q <= load_only_i ? {NMEM{1'b0}} : mem_en_i;
             abort_q     <= 1'b0;
             chain_o     <= 1'b0;
             count_o     <= 5'd0;

@@ -41,6 +41,7 @@ module mb_mbist_rep #(
     output wire                           rep_sdo_o,
     input  wire                           rep_sdi_i,
     output wire                           rep_upd_o,
+    output wire                           upd_hold_o,
     // interrupt
     output wire                           irq_o
 );
@@ -177,7 +178,8 @@ module mb_mbist_rep #(
       .rep_shift_o (rep_shift_o),
       .rep_sdo_o   (rep_sdo_o),
       .rep_sdi_i   (rep_sdi_i),
-      .rep_upd_o   (rep_upd_o)
+      .rep_upd_o   (rep_upd_o),
+      .upd_hold_o  (upd_hold_o)
   );
 
   // REGISTER READ

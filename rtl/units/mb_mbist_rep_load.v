@@ -21,7 +21,9 @@ module mb_mbist_rep_load #(
     output reg                    rep_shift_o,
     output reg                    rep_sdo_o,
     input  wire                   rep_sdi_i,
-    output reg                    rep_upd_o
+    output reg                    rep_upd_o,
+    // functional hold around the update
+    output reg                    upd_hold_o
 );
 
   localparam integer BIT_W = 6;
@@ -108,6 +110,20 @@ module mb_mbist_rep_load #(
       load_ok_o    <= state_q == ST_UPDATE;
       load_fault_o <= (state_d == ST_DONE) && (fault_q || mismatch);
       rep_upd_o    <= (state_q == ST_CHECK) && !stop;
+    end
+  end
+
+  // UPDATE HOLD
+  // High in the three cycles before rep_upd_o, from the fetch of the last bit
+  // to ST_CHECK. The collar ready flop lags the hold by one cycle, so the last
+  // functional access reaches its macro two cycles before the update and its
+  // read data is registered before the update edge.
+  always @(posedge clk or negedge rst_clk_n) begin
+    if (!rst_clk_n) begin
+      upd_hold_o <= 1'b0;
+    end else begin
+      upd_hold_o <= !stop && ((cnt_valid_q && cnt_last) || (fet_valid_q && fet_last_q) ||
+          (state_d == ST_CHECK));
     end
   end
 

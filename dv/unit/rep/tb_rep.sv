@@ -22,6 +22,7 @@ module tb_rep #(
   localparam int T_SHIFT = 3;
   localparam int T_UPDATE = 2 * N + 4;
   localparam int T_DONE = 2 * N + 5;
+  localparam int T_HOLD = T_UPDATE - 3;  // first cycle of upd_hold_o
 
   // CLOCK AND RESETS
   logic clk = 1'b0;
@@ -59,6 +60,7 @@ module tb_rep #(
   wire               rep_sdo;
   wire               rep_sdi;
   wire               rep_upd;
+  wire               upd_hold;
   wire               irq;
 
   mb_mbist_rep #(
@@ -95,6 +97,7 @@ module tb_rep #(
       .rep_sdo_o      (rep_sdo),
       .rep_sdi_i      (rep_sdi),
       .rep_upd_o      (rep_upd),
+      .upd_hold_o     (upd_hold),
       .irq_o          (irq)
   );
 
@@ -123,6 +126,10 @@ module tb_rep #(
   longint         first_shift_cycle = -1;
   longint         update_cycle = -1;
   longint         done_cycle = -1;
+  logic   [  2:0] hold_seen_q = '0;  // upd_hold_o in the three cycles before
+  int             n_hold = 0;
+  longint         hold_cycle = -1;
+  bit             hold_checks = 1'b0;  // from the first reset release on
 
   assign rep_sdi = chain_q[N-1] ^ (rep_shift && (n_shift == flip_at));
 
@@ -139,6 +146,15 @@ module tb_rep #(
       n_update++;
     end
     if (load_done) done_cycle = cycle;
+    if (upd_hold) begin
+      if (hold_cycle < 0) hold_cycle = cycle;
+      n_hold++;
+    end
+    if (hold_checks && rep_upd && hold_seen_q != 3'b111)
+      fail("update without the hold in the three cycles before");
+    if (hold_checks && upd_hold && (rep_upd || load_done || !load_busy))
+      fail("hold outside the update window");
+    hold_seen_q <= {hold_seen_q[1:0], upd_hold === 1'b1};
     if (rep_shift && rep_upd) fail("shift and update together");
     if (frz && frz_q && (rep_shift || rep_upd)) fail("shift or update in the freeze");
     frz_q <= frz;
@@ -246,8 +262,10 @@ module tb_rep #(
     first_shift_cycle = -1;
     update_cycle = -1;
     done_cycle = -1;
+    hold_cycle = -1;
     n_shift = 0;
     n_update = 0;
+    n_hold = 0;
     @(negedge clk);
     load = 1'b1;
     start_cycle = cycle;
@@ -296,6 +314,7 @@ module tb_rep #(
     repeat (3) @(posedge clk);
     rst_ret_clk_n <= 1'b1;
     rst_clk_n     <= 1'b1;
+    hold_checks   <= 1'b1;
     @(posedge clk);
     frz <= 1'b0;
     @(posedge clk);
@@ -391,6 +410,8 @@ module tb_rep #(
     if (update_cycle - t0 != T_UPDATE)
       fail($sformatf("update after %0d cycles", update_cycle - t0));
     if (done_cycle - t0 != T_DONE) fail($sformatf("done after %0d cycles", done_cycle - t0));
+    if (hold_cycle - t0 != T_HOLD || n_hold != 3)
+      fail($sformatf("hold from %0d cycles for %0d", hold_cycle - t0, n_hold));
     if (n_shift != 2 * N || n_update != 1)
       fail($sformatf("%0d shifts, %0d updates", n_shift, n_update));
     if (latch_q !== file_word) fail("repair latches differ from the file after a clean load");
@@ -462,8 +483,9 @@ module tb_rep #(
     longint t0;
     logic [N-1:0] kept;
     logic [31:0] d;
-    int at[4] = '{1, T_SHIFT + N, T_UPDATE - 1, T_UPDATE - 2};
+    int at[6] = '{1, T_SHIFT + N, T_UPDATE - 1, T_UPDATE - 2, T_UPDATE - 3, T_UPDATE - 4};
     foreach (at[i]) begin
+      int holds;
       write_file_random();
       kept = latch_q;
       run_load(at[i], ok, fault, mem, t0);
@@ -471,6 +493,11 @@ module tb_rep #(
         fail($sformatf("abort at %0d: load not cut", at[i]));
       if (done_cycle - t0 != at[i] + 1)
         fail($sformatf("abort at %0d: done after %0d cycles", at[i], done_cycle - t0));
+
+      // the hold keeps the cycles of its window up to the abort
+      holds = (at[i] < T_HOLD) ? 0 : (at[i] >= T_UPDATE - 1) ? 3 : at[i] - T_HOLD + 1;
+      if (n_hold != holds)
+        fail($sformatf("abort at %0d: hold for %0d cycles, expected %0d", at[i], n_hold, holds));
     end
 
     // a write while loading is refused
