@@ -239,6 +239,36 @@ mutants-equiv:
 	    && echo "$$id equivalent" || { echo "$$id not proved equivalent, see $(BUILD)/eqy/$$id.log"; exit 1; }; \
 	done
 
+# Mutants shown equivalent by a miter from reset: formal/mutants/ID.sby compares
+# the unit with its mutated copy, whose modules carry the suffix _mutant, in
+# every task of the file. Only a proof that ends in a pass counts.
+MITER_MUTANTS := M38
+
+.PHONY: mutants-miter
+
+mutants-miter:
+	@set -u; fail=0; \
+	for id in $(MITER_MUTANTS); do \
+	  sby=formal/mutants/$$id.sby; dir=$(BUILD)/miter/$$id; rm -rf $$dir; mkdir -p $$dir; \
+	  units=$$(awk '/^\[files\]/ { on = 1; next } /^\[/ { on = 0 } on && $$1 ~ /^rtl\/units\//' $$sby); \
+	  tasks=$$(awk '/^\[tasks\]/ { on = 1; next } /^\[/ { on = 0 } on && NF' $$sby); \
+	  [ -n "$$tasks" ] || { echo "$$id: $$sby names no task"; fail=$$((fail + 1)); continue; }; \
+	  $(PYTHON) scripts/mutants.py copy $$id $$dir/mutant $$units || { echo "$$id: no mutated copy"; fail=$$((fail + 1)); continue; }; \
+	  for task in $$tasks; do \
+	    start=$$(date +%s); \
+	    MUTANT_DIR=$$dir/mutant $(SBY) -f $$sby $$task -d $$dir/$$task > $$dir/$$task.log 2>&1; \
+	    status=$$?; took=$$(( $$(date +%s) - start )); \
+	    if [ $$status -eq 0 ] && grep -q 'DONE (PASS' $$dir/$$task.log; then \
+	      printf '%-8s %-4s %-8s %5ss\n' EQUIV $$id $$task $$took; \
+	    else \
+	      printf '%-8s %-4s %-8s %5ss  exit %s, see %s\n' FAIL $$id $$task $$took $$status $$dir/$$task.log; \
+	      fail=$$((fail + 1)); \
+	    fi; \
+	  done; \
+	done; \
+	if [ $$fail -ne 0 ]; then echo "mutants-miter: $$fail runs did not pass"; exit 1; fi; \
+	echo "mutants-miter: $(words $(MITER_MUTANTS)) mutants proved equivalent"
+
 # SYNTHESIS
 # Both builds at the slow corner, each netlist in $(BUILD)/synth/b<build>/mb_top.v.
 synth:

@@ -242,12 +242,49 @@ def apply(args):
     return 0 if write_mutant(row, row["file"], args.out) else 1
 
 
+def copy(args):
+    """The unit's files with the row applied and every module renamed, for a miter."""
+    row = [r for r in rows() if r["id"] == args.id][0]
+    os.makedirs(args.out, exist_ok=True)
+    names = []
+    for path in args.files:
+        with open(path) as handle:
+            names += re.findall(r"^\s*module\s+(\w+)", handle.read(), re.M)
+    rename = re.compile(r"\b(%s)\b" % "|".join(map(re.escape, names)))
+    applied = False
+    for path in args.files:
+        target = os.path.join(args.out, os.path.basename(path))
+        if os.path.normpath(path) == os.path.normpath(row["file"]):
+            if not write_mutant(row, path, target):
+                return 1
+            applied = True
+        else:
+            shutil.copyfile(path, target)
+        with open(target) as handle:
+            lines = handle.read().split("\n")
+        # An include named after a module keeps its name.
+        lines = [text if text.lstrip().startswith("`include") else rename.sub(r"\1" + args.suffix, text)
+                 for text in lines]
+        with open(target, "w") as handle:
+            handle.write("\n".join(lines))
+    if not applied:
+        print("%s: %s is not among the files" % (args.id, row["file"]))
+        return 1
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="command", required=True)
     p_apply = sub.add_parser("apply", help="write one mutant's file to OUT")
     p_apply.add_argument("id")
     p_apply.add_argument("out")
+    p_copy = sub.add_parser("copy", help="write the unit's FILES to OUT with the mutant applied and "
+                            "each module name suffixed")
+    p_copy.add_argument("id")
+    p_copy.add_argument("out")
+    p_copy.add_argument("files", nargs="+")
+    p_copy.add_argument("--suffix", default="_mutant")
     p_draw = sub.add_parser("draw")
     p_draw.add_argument("units", nargs="+", help="unit=count, e.g. reg=3")
     p_draw.add_argument("--seed", default="macon")
@@ -256,7 +293,7 @@ def main():
     p_run.add_argument("--timeout", type=int, default=600, help="CPU seconds of one build and run")
     p_run.add_argument("--search", nargs="*", default=[], help="tests to try on rows with none")
     args = parser.parse_args()
-    return {"draw": draw, "run": run, "apply": apply}[args.command](args)
+    return {"draw": draw, "run": run, "apply": apply, "copy": copy}[args.command](args)
 
 
 if __name__ == "__main__":
