@@ -145,9 +145,18 @@ result, so the owner must take the status of ``done`` as it comes.
        compared, and an image of one burst always ends with its own
        result
    * - mb_clk
-     - The abort must reach the ``clk_ref`` core before the monitored
-       clocks have settled. The core then reports its own result, which
-       crosses back to ``clk`` as usual
+     - The ``clk`` cycle before the one in which the third ``clk_ref``
+       rising edge ahead of the settle edge falls. The settle edge is the
+       ``clk_ref`` edge at which the last clock in WAIT or CHECK leaves
+       them. When that clock is the SOURCE clock, ``fallback_req_o`` falls
+       at the next ``clk_ref`` edge. The abort is sent at the ``clk`` edge
+       that ends its first cycle and ends the run at the 4th ``clk_ref``
+       edge after that send (*Clock monitor*, Crossings). It gives
+       ``MB_ST_ABORTED`` when that edge is the settle edge or an earlier
+       one, because the core then sees the abort while a clock is still in
+       WAIT or CHECK. A later abort leaves the core's own result, which
+       crosses back to ``clk`` as usual. As in every crossing, a send
+       close to a ``clk_ref`` edge can take one edge longer
 
 An abort that rises in the ``done`` cycle leaves the own result of every
 engine.

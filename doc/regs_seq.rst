@@ -282,7 +282,12 @@ A POST is stopped by the first of these while it is active:
      - ``MB_CODE_ABORT_KEY``
 
 A supply event and a stop key in the same cycle give the supply code.
-Later stops of the same POST are ignored. When the stop is taken:
+Later stops of the same POST are ignored. A stop key is taken in the
+cycle after its ``run_stop`` pulse, and ``eng_abort`` of the running POST
+engines rises in the cycle after that, three cycles after the key's APB
+access cycle. A software run's ``eng_abort`` comes from the arbiter's
+registered decision on ``run_stop`` and rises one cycle earlier. When the
+stop is taken:
 
 - ``abort_wr`` loads the bank's abort record with the stop code and the
   lowest stage that had not recorded when the stop was taken (for a SUP

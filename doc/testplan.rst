@@ -778,6 +778,47 @@ scheduler tests is because the small build has no scheduler.
        whole run. Both builds
      - Logic self-test, Runs and Timeline; Internal interfaces, Engine
        handshake
+   * - ``sup_abort_point``
+     - A SUP stage of one rail with an ADC answering in 8 cycles, stopped
+       by a key whose abort reaches mb_sup in every cycle from six cycles
+       before its last ABORTED cycle (the cycle before the last
+       ``adc_done_i``) to done. The last conversion is dated from the run's
+       first ``adc_start_o``, and every conversion is checked against that
+       spacing. Up to the last ABORTED cycle SUP records ABORTED with the
+       stop code, after it PASS, and every other stage records ABORTED once.
+       ``SUP_RESULT`` and the abort record follow. Both builds
+     - Internal interfaces, Engine handshake; Supply digest, SUP run;
+       Sequencer, Stops
+   * - ``img_abort_point``
+     - A software run of two INCR16 bursts without wait states, with the
+       abort swept from six cycles before the acceptance of the first
+       burst's last address phase to done. An aborted run reads the first
+       burst alone, a later abort reads the whole image and passes, and
+       ``IMG_STATUS``, ``IMG_CRC``, ``IMG_TRAILER`` and ``SW_FAIL`` follow.
+       Done is dated by ``irq_o`` on ``SW_DONE``, three cycles after the
+       last data phase of an aborted run and two after the trailer's. Both
+       builds
+     - Internal interfaces, Engine handshake; Boot-image reader, Abort
+       and reset
+   * - ``img_post_abort_point``
+     - The IMG stage alone on one INCR16 burst and its trailer as a
+       SINGLE, with one wait state, and the stop key's abort swept from six
+       cycles before the acceptance of the burst's last address phase to
+       done. IMG records ABORTED with the stop code up to that cycle and
+       PASS after it, and the transfers stop at the burst. Both builds
+     - Internal interfaces, Engine handshake; Sequencer, Stops
+   * - ``clk_abort_point``
+     - A CLK stage with clock 0 alone, a PLL whose lock is raised in the
+       middle of a 16-cycle window, so that the clock enters MON at a
+       known ``clk_ref`` edge, which ``fallback_req_o`` confirms one edge
+       later. A reference run places the window boundaries. The abort is
+       swept over every ``clk`` cycle from two ``clk_ref`` cycles before
+       the last ABORTED cycle to done, dated from the ``clk_ref`` edges as
+       they fell. Up to that cycle CLK records ABORTED and clock 0 stays
+       OFF with the fallback request high, after it CLK passes. Both
+       builds
+     - Internal interfaces, Engine handshake; Clock monitor, Stage run
+       and Crossings
    * - ``lbist_post``
      - POST with the LOGIC stage alone on the reset program. Both builds
        on short chains, and both builds again on the 200-flop chains of

@@ -25,6 +25,8 @@ package mb_tlm_pkg;
   localparam int KEY_TO_REQUEST = 2;  // APB setup to the run request at mb_seq
   localparam int REQUEST_TO_BEGIN = 1;  // run request to the start of the test in the bank
   localparam int RST_TO_FREEZE = 3;  // rst_n low to the first frozen cycle: two synchronizer flops, then the freeze flop
+  localparam int KEY_TO_ABORT = 2;  // stop key's access cycle to the first abort cycle of a software run
+  localparam int KEY_TO_POST_ABORT = 3;  // the same for the engines of a POST, which takes the stop first
 
   typedef enum int {
     POST_KEY_TAKEN,    // recorded, then recovered
@@ -328,12 +330,13 @@ package mb_tlm_pkg;
       end
     endfunction
 
-    // post(stop_at, stop_code, img_finished): predicts one power-on test from
-    // the configuration and the engines, and updates the bank, the faults and
-    // the timing. With stop_at set, the test is stopped while that stage runs;
-    // img_finished tells whether IMG had its result by then.
+    // post(stop_at, stop_code, img_finished, stage_finished): predicts one
+    // power-on test from the configuration and the engines, and updates the
+    // bank, the faults and the timing. With stop_at set, the test is stopped
+    // while that stage runs; img_finished tells whether IMG had its result by
+    // then, and stage_finished whether the engine of stage stop_at had.
     function void post(int stop_at = -1, logic [7:0] stop_code = MB_CODE_ABORT_KEY,
-                       bit img_finished = 1'b0);
+                       bit img_finished = 1'b0, bit stage_finished = 1'b0);
       logic [31:0] rec;
       logic [31:0] img_rec;
       int unsigned length;
@@ -362,7 +365,7 @@ package mb_tlm_pkg;
       foreach (fail_time[s]) fail_time[s] = 0;
 
       for (int s = 0; s <= MB_STG_LOGIC; s++) begin
-        if (stop_at >= 0 && s >= stop_at) begin
+        if (stop_at >= 0 && s >= stop_at && !(s == stop_at && stage_finished)) begin
           rec = record(MB_ST_ABORTED, MB_UNIT_SEQ, stop_code, 8'(s));
           length = 0;
           spread = 0;

@@ -6,6 +6,8 @@ localparam int CLK_LOSS_FAIL_EDGES = 4;  // last mclk edge to FAIL is LOSS+4 clk
 localparam int CLK_LOSS_LIMIT = 64;  // flag within 64 clk_ref cycles of the stop
 localparam int CLK_NEVER = -1;
 localparam int CLK_DONE_REF_MAX = 4;  // end of the run to post_done_o with clk at 96 MHz
+localparam int CLK_ABORT_EDGES = 4;  // clk_ref edges from the abort's send to the end of the run
+localparam int CLK_DONE_EDGES = 4;  // clk edges from the result's send to done
 
 // clk_expected(period_ps, window): edges of a clock in one window
 function automatic int clk_expected(input longint period_ps, input int window);
@@ -19,6 +21,22 @@ function automatic int clk_band(input int count, input int exp, input int fail, 
   if (distance > fail) return 2;
   if (distance > drift) return 1;
   return 0;
+endfunction
+
+// clk_last_abort(settle, edge_cycle): last clk cycle in which a rising abort
+// gives ABORTED. settle is the clk_ref edge at which the last clock leaves WAIT
+// or CHECK, and edge_cycle[n] the clk cycle in which clk_ref edge n falls. The
+// abort is sent at the clk edge that ends its first cycle, and it must end the
+// run at settle or earlier, so that the core sees it while a clock is still
+// in WAIT or CHECK.
+function automatic longint clk_last_abort(input longint settle, input longint edge_cycle[longint]);
+  return edge_cycle[settle-CLK_ABORT_EDGES+1] - 1;
+endfunction
+
+// clk_done(settle, edge_cycle): done of a run that keeps its own result. The
+// result is queued at the settle edge and sent at the next clk_ref edge.
+function automatic longint clk_done(input longint settle, input longint edge_cycle[longint]);
+  return edge_cycle[settle+1] + CLK_DONE_EDGES;
 endfunction
 
 // Outcome of one clock's lock and ready checks, ages counted from its entry into CHECK.

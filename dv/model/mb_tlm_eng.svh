@@ -3,7 +3,7 @@ localparam int SUP_GROUP = 16;
 localparam int SUP_DEV_LIMIT = 2047;
 localparam int SUP_START_CYCLES = 3;  // start to the first conversion
 localparam int SUP_GAP_CYCLES = 2;  // adc_done_i to the next start
-localparam int SUP_EVAL_CYCLES = 18;  // last adc_done_i of a passing run to done
+localparam int SUP_EVAL_CYCLES = 23;  // last adc_done_i of a passing run to done
 localparam int SUP_QUIET_CYCLES = 255;  // no conversion after a reset
 
 // sup_sum(samples): sum of the 8th and 9th smallest, twice the median
@@ -47,6 +47,23 @@ endfunction
 function automatic int unsigned sup_run_cycles(input int rails, input int unsigned latency);
   return SUP_START_CYCLES + (SUP_GROUP * rails - 1) * (latency + SUP_GAP_CYCLES) + latency +
       SUP_EVAL_CYCLES;
+endfunction
+
+// sup_last_done(first_start, conversions, latency): cycle of the run's last
+// adc_done_i, from the start of its first conversion, nothing timing out
+function automatic longint sup_last_done(input longint first_start, input int conversions,
+                                         input int unsigned latency);
+  return first_start + longint'(conversions - 1) * (latency + SUP_GAP_CYCLES) + latency;
+endfunction
+
+// sup_last_abort(last_done): last cycle in which a rising abort gives ABORTED
+function automatic longint sup_last_abort(input longint last_done);
+  return last_done - 1;
+endfunction
+
+// sup_done(last_done): done of a run that keeps its own passing result
+function automatic longint sup_done(input longint last_done);
+  return last_done + SUP_EVAL_CYCLES;
 endfunction
 
 // sup_timeout_cycles(conversion, latency, timeout): start to the timeout of
@@ -297,6 +314,53 @@ function automatic void img_plan(input logic [31:0] base, input logic [31:0] len
       left--;
     end
   end
+endfunction
+
+// img_accept(first_accept, index, waits): cycle in which the address phase
+// of transfer index is accepted, the first one accepted in first_accept
+function automatic longint img_accept(input longint first_accept, input int index,
+                                      input int unsigned waits);
+  return first_accept + longint'(index) * (waits + 1);
+endfunction
+
+// img_burst_ends(base, len, ends): index of the last transfer of every burst,
+// a SINGLE counting as a burst of one
+function automatic void img_burst_ends(input logic [31:0] base, input logic [31:0] len,
+                                       ref int ends[$]);
+  img_transfer_t plan[$];
+  img_plan(base, len, plan);
+  ends.delete();
+  foreach (plan[i]) if (i + 1 == plan.size() || plan[i+1].nonseq) ends.push_back(i);
+endfunction
+
+// img_last_abort(base, len, waits, first_accept): last cycle in which a rising
+// abort gives ABORTED, the acceptance of the next-to-last burst's last
+// address phase. An image of one burst always ends with its own result (-1).
+function automatic longint img_last_abort(input logic [31:0] base, input logic [31:0] len,
+                                          input int unsigned waits, input longint first_accept);
+  int ends[$];
+  img_burst_ends(base, len, ends);
+  if (ends.size() < 2) return -1;
+  return img_accept(first_accept, ends[ends.size()-2], waits);
+endfunction
+
+// img_words_read(base, len, waits, first_accept, rise): words a run reads when
+// its abort rises in cycle rise. A burst starts only if the abort was not
+// yet high when the last address phase before it was accepted.
+function automatic int img_words_read(input logic [31:0] base, input logic [31:0] len,
+                                      input int unsigned waits, input longint first_accept,
+                                      input longint rise);
+  int ends[$];
+  img_burst_ends(base, len, ends);
+  foreach (ends[b]) begin
+    if (b + 1 < ends.size() && rise <= img_accept(first_accept, ends[b], waits)) return ends[b] + 1;
+  end
+  return int'(len / 4);
+endfunction
+
+// img_done(last_beat, aborted): done after the last data phase
+function automatic longint img_done(input longint last_beat, input bit aborted);
+  return last_beat + (aborted ? 3 : 2);
 endfunction
 
 // img_result(crc, trailer): result of a run that read its trailer

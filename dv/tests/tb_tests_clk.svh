@@ -1,5 +1,6 @@
 `include "test_clk.svh"
 `include "test_clk_hold.svh"
+`include "test_clk_abort.svh"
 
 // TEST SELECTION
 task automatic run_test_clk(input string name, output bit found);
@@ -21,5 +22,6 @@ task automatic run_test_clk(input string name, output bit found);
     `TB_TEST(clk_config)
     `TB_TEST(clk_load)
     `TB_TEST(clk_held_stop)
+    `TB_TEST(clk_abort_point)
   join
 endtask

@@ -122,6 +122,7 @@ endtask
 
 `include "test_sup.svh"
 `include "test_img.svh"
+`include "test_abort_points.svh"
 
 // TEST SELECTION
 task automatic run_test_eng(input string name, output bit found);
@@ -144,5 +145,8 @@ task automatic run_test_eng(input string name, output bit found);
     `TB_TEST(img_post)
     `TB_TEST(post_img_supply)
     `TB_TEST(post_img_warm)
+    `TB_TEST(sup_abort_point)
+    `TB_TEST(img_abort_point)
+    `TB_TEST(img_post_abort_point)
   join
 endtask

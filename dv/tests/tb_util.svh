@@ -186,6 +186,36 @@ task automatic run_key(input logic [3:0] target, input logic [3:0] key = MB_KEY_
   wr(REG_RUN_CTRL, {18'd0, mode, target, key});
 endtask
 
+// STOP KEY ON A CHOSEN CYCLE
+int stop_write_cycles;
+longint unsigned key_access_cycle;  // APB access cycle of the latest RUN_CTRL write
+
+always @(posedge clk) begin
+  if (psel === 1'b1 && penable === 1'b1 && pwrite === 1'b1 && paddr === REG_RUN_CTRL)
+    key_access_cycle <= cycle;
+end
+
+// The key is timed by a write with no effect.
+task automatic stop_key_calibrate();
+  longint unsigned start;
+  @(posedge clk);
+  start = cycle;
+  wr(REG_STATUS, 32'h0);
+  stop_write_cycles = int'(cycle - start);
+endtask
+
+// stop_key_at(target, rise, what): a stop key whose engine abort rises in
+// cycle rise, checked against the key's access cycle at the port
+task automatic stop_key_at(input logic [3:0] target, input longint rise, input string what);
+  int latency;
+  latency = (target == MB_TGT_POST) ? mb_tlm_pkg::KEY_TO_POST_ABORT : mb_tlm_pkg::KEY_TO_ABORT;
+  do @(posedge clk); while (longint'(cycle) + stop_write_cycles + latency < rise);
+  run_key(target, KEY_STOP);
+  @(posedge clk);
+  check_eq({what, ": stop key access to the abort cycle"}, 32'(rise - longint'(key_access_cycle)),
+           latency);
+endtask
+
 // SEQUENCER SET-UP FROM THE MODEL
 task automatic seq_configure();
   wr(SEQ_STG_EN, {27'd0, tlm.stg_en});

@@ -38,9 +38,10 @@ task automatic img_read_cases(ref img_case_t cases[$], input string dir = IMG_RA
   check(cases.size() != 0, "no image cases");
 endtask
 
-task automatic img_pick(ref img_case_t cases[$], input string name, output img_case_t image);
+task automatic img_pick(ref img_case_t cases[$], input string name, output img_case_t image,
+                        input string dir = IMG_RANDOM_DIR);
   foreach (cases[i]) begin
-    if (cases[i].name == {IMG_RANDOM_DIR, "/", name}) begin
+    if (cases[i].name == {dir, "/", name}) begin
       image = cases[i];
       return;
     end
