@@ -352,6 +352,14 @@ golden:
 	$(PYTHON) dv/model/lbist_model.py golden
 	$(PYTHON) dv/model/lbist_model.py cases
 
+# GENERATED FILES
+# Every generator writes its files again into $(BUILD)/generated, and each must
+# match its committed copy. It is a release check and stays out of make check.
+.PHONY: generated
+
+generated:
+	@$(PYTHON) scripts/check_generated.py --out $(BUILD)/generated --jobs $(JOBS)
+
 # Stuck-at and transition coverage of the reference circuit after 4,096 patterns.
 fault-coverage:
 	TMPDIR=/tmp $(PYTHON) dv/model/fault_coverage.py
