@@ -511,6 +511,23 @@ scheduler tests is because the small build has no scheduler.
        stays low and no stage result comes back, and after it the core and
        the registers are in their reset state. Both builds.
      - X-1; Clock monitor, Resets
+   * - ``clk_xing_lone_ack``
+     - A spare toggle crossing on two clocks of its own, outside the
+       monitor. Both sides are reset at each of twelve source cycles of a
+       transfer, and then the source side alone at each of sixteen, which
+       leaves the destination's acknowledge standing. The source never
+       passes an acknowledge with no request outstanding, is ready in
+       every such cycle from the end of its reset on, and the next
+       transfer delivers one word and one acknowledge. The destination
+       is not judged after a reset of the source alone, because it then
+       sees a false toggle. Both builds, RTL only.
+     - X-2; Clock monitor, Crossings
+   * - ``clk_lone_sweep``
+     - The handshake reset of ``clk_lone_reset`` at each of eight
+       ``clk_ref`` cycles from the send of a loss event. The event reaches
+       mb_flt once, or twice where it arrived before the reset and its
+       acknowledge did not, and is never lost. Both builds, RTL only.
+     - X-2; Clock monitor, Resets and Fault events
    * - ``clk_config``
      - Reset values of the clock plan, global and per-clock configuration
        errors with the lowest clock named, the stage watchdog counted in
@@ -1127,7 +1144,10 @@ specification does not say whether a run start clears it. Every test
 compares ``RESULT``, ``FAIL_MAP``, the log, ``STATE``, all 16 ``ROWS`` and
 ``COLS``, the repair ``STATUS`` and ``CTRL``, the macros' active words,
 the update pulses and shifts, ``irq_o`` and the fault collector with the
-model.
+model. The functional-port tests (``rep_fn_window`` to
+``rep_fn_flow_stop``) are the exception. They record the ports in every
+cycle around each load and judge them against the load timing alone,
+with only the result and one macro's word beside it.
 
 .. list-table::
    :header-rows: 1
@@ -1222,6 +1242,50 @@ model.
        correct. Both builds
      - Memory repair: Repair word and chain (functional ready during a
        load)
+   * - ``rep_fn_window``
+     - Back-to-back reads to every memory through a repair-load run.
+       ``fn_ready_o`` of every memory is low in exactly the two cycles
+       before ``rep_upd_o`` and the cycle of ``rep_upd_o``, and high in
+       every other cycle from eight before ``load_i`` to eight after the
+       update. One memory has a stuck cell under a spare row that the
+       load removes, so the read taken three cycles before the update
+       returns the old repair's data and the read taken in the cycle
+       after it the new one. Both builds
+     - RP6; Memory repair: Repair word and chain
+   * - ``rep_fn_fault``
+     - Repair-load runs through a link held at 0, which fails only the
+       last shift of the second pass, and held at 1, which fails the
+       first. The first may hold the ports only from two cycles before
+       the update's cycle through that cycle, the second never holds
+       them, and neither pulses ``rep_upd_o``. Both builds
+     - RP6; Memory repair: Repair word and chain, Load timing
+   * - ``rep_fn_flow``, ``rep_fn_post``, ``rep_fn_retry``
+     - A software March with repair, the same as the MEM stage of a
+       POST, and the software March with a bad first spare row, so that
+       the flow retries and loads four times. Three memories are under
+       test: one repaired, one clean and one heavier than the budget.
+       They are held from ``load_i`` to the cycle after ``load_done_o``
+       in every load and are ready in the cycle before the first load.
+       Those that no lane takes next are ready again two cycles after
+       ``load_done_o``. Every other memory streams reads and is held in
+       exactly the update window, and the data memory shows the repair
+       change at the window's edges. The result is the budget failure
+       of the heavy memory. Both builds
+     - RP6; Memory test: Collar timing; Memory repair: Flow of a
+       destructive run
+   * - ``rep_fn_stop``
+     - The engine abort of a stop key is placed in each cycle from six
+       before the update of a repair-load run to the one after it. Where
+       the update still goes out the window is exact, otherwise the
+       ports are held only inside the window, the reads see the old
+       repair and the macro keeps its word. Both builds
+     - RP6; Memory repair: Repair word and chain, Load timing
+   * - ``rep_fn_flow_stop``
+     - A stop in the first pass of the empty load of a software flow.
+       The memories under test are held up to two cycles after the last
+       shift and free from four cycles after it. The others are never
+       held, and the run ends ABORTED. Both builds
+     - RP6; Memory repair: Load timing
    * - ``rep_load_run``
      - Software writes a word for every memory, including one entry
        beyond ``NMEM`` in the small build, and the states. A repair-load

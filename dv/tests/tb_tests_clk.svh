@@ -1,6 +1,7 @@
 `include "test_clk.svh"
 `include "test_clk_hold.svh"
 `include "test_clk_abort.svh"
+`include "test_clk_xing.svh"
 
 // TEST SELECTION
 task automatic run_test_clk(input string name, output bit found);
@@ -19,6 +20,8 @@ task automatic run_test_clk(input string name, output bit found);
     `TB_TEST(clk_warm)
     `TB_TEST(clk_warm_order)
     `TB_TEST(clk_lone_reset)
+    `TB_TEST(clk_xing_lone_ack)
+    `TB_TEST(clk_lone_sweep)
     `TB_TEST(clk_config)
     `TB_TEST(clk_load)
     `TB_TEST(clk_held_stop)

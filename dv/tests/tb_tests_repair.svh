@@ -3,6 +3,7 @@
 `include "test_repair_budget.svh"
 `endif
 `include "test_repair_random.svh"
+`include "test_rep_window.svh"
 
 // TEST SELECTION
 task automatic run_test_repair(input string name, output bit found);
@@ -25,6 +26,13 @@ task automatic run_test_repair(input string name, output bit found);
     `TB_TEST(rep_sw_writes)
     `TB_TEST(rep_transparent)
     `TB_TEST(rep_irq)
+    `TB_TEST(rep_fn_window)
+    `TB_TEST(rep_fn_fault)
+    `TB_TEST(rep_fn_flow)
+    `TB_TEST(rep_fn_post)
+    `TB_TEST(rep_fn_retry)
+    `TB_TEST(rep_fn_stop)
+    `TB_TEST(rep_fn_flow_stop)
 `ifdef MB_TB_GROUP_lbist_post
     `TB_TEST(post_budget_repair)
 `endif
