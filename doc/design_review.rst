@@ -395,8 +395,9 @@ event.
        request outstanding is ignored. The crossing checker asserts that
        every acknowledge has a request outstanding and that a crossing
        with none is ready.
-     - ``clk_lone_reset`` (both builds); the acknowledge and ready
-       assertions of the crossing checker
+     - ``clk_lone_reset``, ``clk_lone_sweep`` and ``clk_xing_lone_ack``
+       (both builds); the acknowledge and ready assertions of the
+       crossing checker
 
 Memory repair
 -------------
@@ -475,4 +476,6 @@ specification answers, each with the test that shows the fix.
        only in a short window around ``rep_upd_o``, long enough that a
        request taken before it has reached its macro and returned its
        data before the update.
-     - ``rep_fn_load``, the repair unit testbench
+     - ``rep_fn_load``, ``rep_fn_window``, ``rep_fn_fault``,
+       ``rep_fn_flow``, ``rep_fn_post``, ``rep_fn_retry``, ``rep_fn_stop``
+       and ``rep_fn_flow_stop`` (both builds), the repair unit testbench
