@@ -367,10 +367,11 @@ Three changes cut the compile of the models:
 - The Verilator runtime objects are compiled once and copied into every
   model.
 
-We ran ``.ci/run`` on two clean clones of the same commit at once, one on
-cores 2 to 7 (six jobs) and one on cores 0 and 1 (two jobs). They passed
-in 19 and 48 minutes. Alone on the 8 cores, ``.ci/run`` passed in 11
-minutes. The CPU times below are those of the six-job run.
+We ran ``.ci/run`` on clean clones of the same commit. On all 8 cores,
+beside one job at the lowest priority, it passed in 13 minutes. On cores 0 and 1 (two jobs) it passed in
+48 minutes, while other jobs used the other six cores, and a six-job run
+on those cores passed in 36 minutes at a load of about 20. The CPU times
+below are those of the two-job run.
 
 .. list-table::
    :header-rows: 1
@@ -381,34 +382,33 @@ minutes. The CPU times below are those of the six-job run.
      - CPU
    * - Verilation and compile of the 10 models and the runtime
      - 11
-     - 2,174 s
+     - 2,276 s
    * - Verilator runs of the list
-     - 306
-     - 2,492 s
+     - 334
+     - 2,449 s
    * - Verilator unit runs
      - 13
-     - 151 s
+     - 119 s
    * - Four-state runs of the list and of the unit benches
-     - 43
-     - 149 s
+     - 45
+     - 122 s
    * - ``list``, ``lint``, ``elab`` and ``lint-tb``
      - 4
-     - 241 s
+     - 274 s
    * - ``budget``, ``formal``, ``formal-sim`` and ``mutants``
      - 53
-     - 418 s
+     - 378 s
    * - Coverage report
      - 1
-     - 11 s
+     - 9 s
    * - Sum
-     - 431
-     - 5,636 s (94 min)
+     - 461
+     - 5,627 s (94 min)
 
-The compile of the two ``tb_top`` models is the longest chain, 947 s and
-708 s of CPU with their verilation. The longest runs are
-``rep_cut_supply`` of the large build (184 s), ``lbist_post`` of the large
-build on 200-flop chains (126 s) and ``rep_cut_supply`` of the small build
-(123 s).
+The compile of the two ``tb_top`` models is the longest chain, 957 s and
+827 s of CPU with their verilation. The longest runs are ``lint-tb``
+(258 s), ``rep_cut_supply`` of the large build (234 s) and
+``lbist_post`` of the large build on 200-flop chains (181 s).
 
 Results
 ~~~~~~~
