@@ -369,7 +369,6 @@ end
 task automatic test_lbist_exit_stop();
   int dom;
   int doms[$];
-  int write_cycles;
   int first;
   int last;
   int aborted;
@@ -397,11 +396,7 @@ task automatic test_lbist_exit_stop();
   last = lbt.exit_done() + 1;
   figure("lbist_exit_stop_last_shift_to_leave", -first);
 
-  // the key is timed by a write with no effect
-  @(posedge clk);
-  start = cycle;
-  wr(REG_STATUS, 32'h0);
-  write_cycles = int'(cycle - start);
+  stop_key_calibrate();
 
   aborted = 0;
   for (int offset = first; offset <= last; offset++) begin
@@ -416,9 +411,7 @@ task automatic test_lbist_exit_stop();
     check(lbt_clamp_rise[dom] >= 0, {what, ": domain never clamped"});
     leave = lbt_clamp_rise[dom] + clamp_to_leave;
     rise = leave + offset;
-    do @(posedge clk); while (cycle + write_cycles + LBT_KEY_TO_ENGINE < rise);
-    run_key(MB_TGT_LBIST, KEY_STOP);
-    check_eq({what, ": stop key to the abort cycle"}, 32'(rise - cycle), LBT_KEY_TO_ENGINE);
+    stop_key_at(MB_TGT_LBIST, rise, what);
     lbt_wait_status(ST_SW_DONE, 400, done);
     check(done, {what, ": software run did not finish"});
     from = lbt.exit_abort(rise, leave);
