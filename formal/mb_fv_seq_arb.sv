@@ -49,6 +49,7 @@ module mb_fv_seq_arb;
     free_ctl[8] = ($urandom % 128) == 0;  // self-check stop
     free_ctl[9] = ($urandom % 500) == 0;  // supply event
     free_ctl[12] = ($urandom % 16) == 0;  // register write
+    free_ctl[13] = ($urandom % 16) == 0;  // key from JTAG
     for (int e = 0; e < NENG; e++) free_done[e] = ($urandom % 12) == 0;
     for (int w = 0; w < 2 * NENG; w++) free_walk[w] = ($urandom % 10) == 0;
     for (int w = 0; w < NENG; w++) free_hung[w] = ($urandom % 4) == 0;
@@ -101,6 +102,7 @@ module mb_fv_seq_arb;
   // A key write carries one run request or one self-check request.
   wire       run_req = free_ctl[3] && rst_clk_n;
   wire       chk_req = free_ctl[6] && !free_ctl[3] && rst_clk_n;
+  wire       req_port = free_ctl[13];
 
   // ENGINE MODELS
   // An engine is busy from the cycle after its start until its done, and
@@ -185,6 +187,8 @@ module mb_fv_seq_arb;
   wire        chk_done_ev;
   wire        chk_pass;
   wire        sw_busy;
+  wire        sw_port;
+  wire [ 1:0] post_port;
   wire        busy_evt;
   wire        busy_hung;
   wire [ 7:0] busy_item;
@@ -213,12 +217,14 @@ module mb_fv_seq_arb;
       .chk_req_i    (chk_req),
       .chk_fi_i     (free_ctl[7]),
       .chk_stop_i   (free_ctl[8] && rst_clk_n),
+      .req_port_i   (req_port),
       .sup_evt_i    (free_ctl[9] && rst_clk_n),
       .post_active_i(post_active_q),
       .post_start_i (post_start),
       .post_abort_i (post_abort),
       .post_hung_i  (post_hung),
       .post_grant_o (post_grant),
+      .post_port_o  (post_port),
       .post_done_o  (post_done),
       .post_result_o(post_result),
       .owner_o      (owner),
@@ -233,6 +239,7 @@ module mb_fv_seq_arb;
       .chk_done_ev_o(chk_done_ev),
       .chk_pass_o   (chk_pass),
       .sw_busy_o    (sw_busy),
+      .sw_port_o    (sw_port),
       .busy_evt_o   (busy_evt),
       .busy_hung_o  (busy_hung),
       .busy_item_o  (busy_item),
@@ -258,6 +265,8 @@ module mb_fv_seq_arb;
   reg        sw_held_q = 1'b0;
   reg  [2:0] sw_eng_q = 3'd0;
   reg        post_ask_q = 1'b0;
+  reg        clash_q = 1'b0;
+  reg        sched_en_q = 1'b0;
   reg  [NENG-1:0] done_q = '0;
   reg        gnt_alone_q = 1'b0;
 
@@ -267,6 +276,16 @@ module mb_fv_seq_arb;
   wire [NENG-1:0] held = hung & busy_q;
   wire [7:0] held_ext = {3'b000, held};
   wire       sw_ask = ((run_req && tgt_sw) || chk_req) && !frz;
+
+  // A keyed request from the port that does not own the active software runs.
+  reg        sw_owned;
+  always @* begin
+    sw_owned = 1'b0;
+    for (e = 0; e < NENG; e = e + 1) begin
+      sw_owned = sw_owned || (owner[2*e+:2] == OWN_SW);
+    end
+  end
+  wire       clash = (run_req || chk_req) && !frz && sw_owned && (req_port != sw_port);
 
   // Consecutive cycles in which an owner keeps an engine's abort high.
   reg [11*NENG-1:0] abort_run_q = '0;
@@ -293,7 +312,9 @@ module mb_fv_seq_arb;
     post_active_before_q <= post_active;
     rst_clk_n_q   <= rst_clk_n;
     sw_ask_q      <= sw_ask;
-    sw_held_q     <= sw_ask && held_ext[sw_eng];
+    sw_held_q     <= sw_ask && held_ext[sw_eng] && !clash;
+    clash_q       <= clash;
+    sched_en_q    <= sched_en;
     sw_eng_q      <= sw_eng;
     post_ask_q    <= run_req && (free_tgt == 4'd0) && !frz;
     done_q        <= eng_done;
@@ -405,6 +426,8 @@ module mb_fv_seq_arb;
   wire ok_sw_answer = !sw_ask_q || (sw_started != busy_evt);
   wire ok_sw_hung = !sw_held_q || (busy_evt && busy_hung);
   wire ok_post_answer = !post_ask_q || post_begin || busy_evt;
+  wire ok_port = !clash_q ||
+      (busy_evt && !busy_hung && !sw_started && !post_begin && !(sched_en && !sched_en_q));
 
   always @(posedge clk) gnt_alone_q <= rts_gnt && !(|slice_start) && rst_clk_n;
 
@@ -421,6 +444,7 @@ module mb_fv_seq_arb;
       p_sw_answer : assert (ok_sw_answer);
       p_sw_hung : assert (ok_sw_hung);
       p_post_answer : assert (ok_post_answer);
+      p_port : assert (ok_port);
       p_release : assert (ok_release);
       p_hung_report : assert (ok_hung_report);
       h_abort_run : assert (ok_abort_run);
@@ -474,7 +498,12 @@ module mb_fv_seq_arb;
 
   a_sw_hung :
   assert property (@(posedge clk) disable iff (!rst_clk_n)
-      (sw_ask && held_ext[sw_eng]) |=> !rst_clk_n || (busy_evt && busy_hung));
+      (sw_ask && held_ext[sw_eng] && !clash) |=> !rst_clk_n || (busy_evt && busy_hung));
+
+  a_port :
+  assert property (@(posedge clk) disable iff (!rst_clk_n)
+      clash |=> !rst_clk_n ||
+      (busy_evt && !busy_hung && !sw_started && !post_begin && !$rose(sched_en)));
 
   a_post_answer :
   assert property (@(posedge clk) disable iff (!rst_clk_n)

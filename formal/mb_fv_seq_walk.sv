@@ -165,6 +165,8 @@ module mb_fv_seq_walk;
   wire        busy_ev;
   wire        post_busy;
   wire        sw_busy;
+  wire        sw_port;
+  wire [ 1:0] post_port;
   wire        busy_evt;
   wire        busy_cause;
   wire [ 7:0] busy_code;
@@ -206,6 +208,7 @@ module mb_fv_seq_walk;
       .chk_req_i       (chk_req),
       .chk_fi_i        (free_ctl[7]),
       .chk_stop_i      (free_ctl[8] && rst_clk_n),
+      .req_port_i      (1'b0),
       .post_begin_o    (post_begin),
       .rec_wr_o        (rec_wr),
       .rec_stage_o     (rec_stage),
@@ -220,6 +223,7 @@ module mb_fv_seq_walk;
       .abort_code_o    (abort_code),
       .cur_stage_o     (cur_stage),
       .post_end_o      (post_end),
+      .post_port_o     (post_port),
       .post_done_ev_o  (post_done_ev),
       .sw_done_ev_o    (sw_done_ev),
       .sw_pass_o       (sw_pass),
@@ -228,6 +232,7 @@ module mb_fv_seq_walk;
       .busy_ev_o       (busy_ev),
       .post_busy_o     (post_busy),
       .sw_busy_o       (sw_busy),
+      .sw_port_o       (sw_port),
       .eng_start_o     (eng_start),
       .eng_mode_o      (eng_mode),
       .eng_abort_o     (eng_abort),

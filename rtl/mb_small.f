@@ -4,7 +4,9 @@ rtl/units/mb_rst_sync.v
 rtl/units/mb_ram_rf.v
 rtl/units/mb_rst_ctrl.v
 rtl/units/mb_reg_bank.v
+rtl/units/mb_tap_bridge.v
 rtl/units/mb_reg.v
+rtl/units/mb_tap.v
 rtl/units/mb_flt.v
 rtl/units/mb_seq_arb.v
 rtl/units/mb_seq_stage.v

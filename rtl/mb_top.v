@@ -66,10 +66,18 @@ module mb_top (
     post_pass_o,
     clk_degraded_o,
     err_n_o,
-    irq_o
+    irq_o,
+    tck_i,
+    trst_n_i,
+    tms_i,
+    tdi_i,
+    tdo_o,
+    tdo_en_o,
+    jtag_unlock_i
 );
 
   parameter integer BUILD = 0;
+  parameter [31:0] JTAG_IDCODE = 32'h14D42001;
 
   // The shared tables are included whole and the top uses a few entries.
   /* verilator lint_off UNUSEDPARAM */
@@ -166,6 +174,15 @@ module mb_top (
   output wire clk_degraded_o;
   output wire err_n_o;
   output wire irq_o;
+
+  // JTAG
+  input wire tck_i;
+  input wire trst_n_i;
+  input wire tms_i;
+  input wire tdi_i;
+  output wire tdo_o;
+  output wire tdo_en_o;
+  input wire jtag_unlock_i;
 
   // RESETS
   wire rst_clk_n;
@@ -268,6 +285,18 @@ module mb_top (
   wire rts_done;
   wire [RES_W-1:0] rts_result;
 
+  // JTAG CROSSING AND PORTS
+  wire jtag_req_tgl;
+  wire [1:0] jtag_op;
+  wire [13:0] jtag_addr;
+  wire [31:0] jtag_wdata;
+  wire jtag_ack_tgl;
+  wire jtag_fail;
+  wire [31:0] jtag_rdata;
+  wire key_port;
+  wire sw_port;
+  wire [1:0] post_port;
+
   // CLOCK MONITOR LINKS
   wire [23:0] clk_wdog_limit;
   wire flt_clk_clr;
@@ -292,6 +321,15 @@ module mb_top (
       .pready_o      (pready_o),
       .pslverr_o     (pslverr_o),
       .prdata_o      (prdata_o),
+      .jtag_req_tgl_i(jtag_req_tgl),
+      .jtag_op_i     (jtag_op),
+      .jtag_addr_i   (jtag_addr),
+      .jtag_wdata_i  (jtag_wdata),
+      .jtag_ack_tgl_o(jtag_ack_tgl),
+      .jtag_fail_o   (jtag_fail),
+      .jtag_rdata_o  (jtag_rdata),
+      .trst_n_i      (trst_n_i),
+      .jtag_unlock_i (jtag_unlock_i),
       .rb_sel_o      (rb_sel),
       .rb_addr_o     (rb_addr),
       .rb_wdata_o    (rb_wdata),
@@ -306,6 +344,7 @@ module mb_top (
       .chk_req_o     (chk_req),
       .chk_fi_o      (chk_fi),
       .chk_stop_o    (chk_stop),
+      .key_port_o    (key_port),
       .flt_evt_o     (flt_evt[MB_SRC_ACCESS]),
       .flt_cause_o   (flt_cause[MB_SRC_ACCESS]),
       .flt_code_o    (flt_code[MB_SRC_ACCESS*8+:8]),
@@ -324,6 +363,7 @@ module mb_top (
       .abort_code_i  (abort_code),
       .cur_stage_i   (cur_stage),
       .post_end_i    (post_end),
+      .post_port_i   (post_port),
       .bank_ready_o  (bank_ready),
       .post_done_ev_i(post_done_ev),
       .post_pass_i   (post_pass_o),
@@ -334,9 +374,32 @@ module mb_top (
       .busy_ev_i     (busy_ev),
       .post_busy_i   (post_busy),
       .sw_busy_i     (sw_busy),
+      .sw_port_i     (sw_port),
       .sched_on_i    (sched_en),
       .clk_degraded_i(clk_degraded_o),
       .reg_irq_o     (reg_irq)
+  );
+
+  // JTAG TAP
+  // The TAP takes the power-on reset as it comes from the pin and releases
+  // it into tck_i itself.
+  mb_tap #(
+      .JTAG_IDCODE(JTAG_IDCODE)
+  ) u_tap (
+      .tck_i         (tck_i),
+      .trst_n_i      (trst_n_i),
+      .tms_i         (tms_i),
+      .tdi_i         (tdi_i),
+      .tdo_o         (tdo_o),
+      .tdo_en_o      (tdo_en_o),
+      .rst_ret_n     (rst_ret_n),
+      .jtag_req_tgl_o(jtag_req_tgl),
+      .jtag_op_o     (jtag_op),
+      .jtag_addr_o   (jtag_addr),
+      .jtag_wdata_o  (jtag_wdata),
+      .jtag_ack_tgl_i(jtag_ack_tgl),
+      .jtag_fail_i   (jtag_fail),
+      .jtag_rdata_i  (jtag_rdata)
   );
 
   // SEQUENCER
@@ -362,6 +425,7 @@ module mb_top (
       .chk_req_i       (chk_req),
       .chk_fi_i        (chk_fi),
       .chk_stop_i      (chk_stop),
+      .req_port_i      (key_port),
       .post_begin_o    (post_begin),
       .rec_wr_o        (rec_wr),
       .rec_stage_o     (rec_stage),
@@ -376,6 +440,7 @@ module mb_top (
       .abort_code_o    (abort_code),
       .cur_stage_o     (cur_stage),
       .post_end_o      (post_end),
+      .post_port_o     (post_port),
       .post_done_ev_o  (post_done_ev),
       .sw_done_ev_o    (sw_done_ev),
       .sw_pass_o       (sw_pass),
@@ -384,6 +449,7 @@ module mb_top (
       .busy_ev_o       (busy_ev),
       .post_busy_o     (post_busy),
       .sw_busy_o       (sw_busy),
+      .sw_port_o       (sw_port),
       .eng_start_o     (eng_start),
       .eng_mode_o      (eng_mode),
       .eng_abort_o     (eng_abort),

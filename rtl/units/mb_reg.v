@@ -1,4 +1,4 @@
-// APB4 slave with window decode, run keys and the window-0 registers.
+// APB4 slave and JTAG bridge with window decode, run keys and the window-0 registers.
 `include "mb_widths.vh"
 module mb_reg #(
     parameter integer BUILD   = 0,
@@ -19,6 +19,16 @@ module mb_reg #(
     output wire                            pready_o,
     output wire                            pslverr_o,
     output reg  [                    31:0] prdata_o,
+    // JTAG crossing
+    input  wire                            jtag_req_tgl_i,
+    input  wire [                     1:0] jtag_op_i,
+    input  wire [                    13:0] jtag_addr_i,
+    input  wire [                    31:0] jtag_wdata_i,
+    output wire                            jtag_ack_tgl_o,
+    output wire                            jtag_fail_o,
+    output wire [                    31:0] jtag_rdata_o,
+    input  wire                            trst_n_i,
+    input  wire                            jtag_unlock_i,
     // register bus
     output wire [                    10:0] rb_sel_o,
     output wire [                    11:0] rb_addr_o,
@@ -35,6 +45,7 @@ module mb_reg #(
     output wire                            chk_req_o,
     output wire                            chk_fi_o,
     output wire                            chk_stop_o,
+    output wire                            key_port_o,
     // access fault source
     output wire                            flt_evt_o,
     output wire                            flt_cause_o,
@@ -55,6 +66,7 @@ module mb_reg #(
     input  wire [          `MB_CODE_W-1:0] abort_code_i,
     input  wire [           `MB_STG_W-1:0] cur_stage_i,
     input  wire                            post_end_i,
+    input  wire [                     1:0] post_port_i,
     output wire                            bank_ready_o,
     // run status from mb_seq
     input  wire                            post_done_ev_i,
@@ -66,6 +78,7 @@ module mb_reg #(
     input  wire                            busy_ev_i,
     input  wire                            post_busy_i,
     input  wire                            sw_busy_i,
+    input  wire                            sw_port_i,
     input  wire                            sched_on_i,
     input  wire                            clk_degraded_i,
     output wire                            reg_irq_o
@@ -130,6 +143,8 @@ module mb_reg #(
   reg     [    DATA_W-1:0] rb_wdata_q;
   reg                      rb_wr_q;
   reg                      rb_rd_q;
+  reg                      rb_jtag_q;  // bus cycle of a JTAG access
+  reg     [MB_NUM_WIN-1:0] jtag_rd_sel_q;
 
   // WINDOW 0
   reg     [           3:0] run_tgt_q;
@@ -142,6 +157,7 @@ module mb_reg #(
   reg                      run_stop_q;
   reg                      chk_req_q;
   reg                      chk_stop_q;
+  reg                      key_port_q;
   reg                      flt_evt_q;
   reg     [           7:0] flt_code_q;
   reg     [           7:0] flt_item_q;
@@ -155,6 +171,14 @@ module mb_reg #(
   wire                     wr_err;
   wire                     access_fault;
   reg     [MB_NUM_WIN-1:0] win_onehot;
+
+  wire                     jtag_take;
+  wire                     jtag_wr;
+  wire    [          13:0] jtag_addr;
+  wire    [    DATA_W-1:0] jtag_wdata;
+  reg     [MB_NUM_WIN-1:0] jtag_onehot;
+  reg                      jtag_rd_err;
+  reg     [    DATA_W-1:0] jtag_rd_mux;
 
   wire                     win0_wr;
   wire                     win0_rd;
@@ -185,9 +209,37 @@ module mb_reg #(
 
   always @(*) begin
     for (w = 0; w < MB_NUM_WIN; w = w + 1) begin
-      win_onehot[w] = (win == w[WIN_W-1:0]);
+      win_onehot[w]  = (win == w[WIN_W-1:0]);
+      jtag_onehot[w] = (jtag_addr[13:10] == w[WIN_W-1:0]);
     end
   end
+
+  // JTAG BRIDGE
+  // The bridge takes the bus only in a cycle without an APB start, so the
+  // APB timing is that of a slave without JTAG.
+  mb_tap_bridge #(
+      .HAS_RTS(HAS_RTS)
+  ) u_bridge (
+      .clk           (clk),
+      .rst_ret_clk_n (rst_ret_clk_n),
+      .frz           (frz),
+      .jtag_req_tgl_i(jtag_req_tgl_i),
+      .jtag_op_i     (jtag_op_i),
+      .jtag_addr_i   (jtag_addr_i),
+      .jtag_wdata_i  (jtag_wdata_i),
+      .jtag_ack_tgl_o(jtag_ack_tgl_o),
+      .jtag_fail_o   (jtag_fail_o),
+      .jtag_rdata_o  (jtag_rdata_o),
+      .trst_n_i      (trst_n_i),
+      .jtag_unlock_i (jtag_unlock_i),
+      .apb_start_i   (start),
+      .bus_take_o    (jtag_take),
+      .bus_wr_o      (jtag_wr),
+      .bus_addr_o    (jtag_addr),
+      .bus_wdata_o   (jtag_wdata),
+      .rd_data_i     (jtag_rd_mux),
+      .rd_err_i      (jtag_rd_err)
+  );
 
   // APB HANDSHAKE
   always @(posedge clk or negedge rst_clk_n) begin
@@ -216,13 +268,22 @@ module mb_reg #(
       rb_wdata_q <= {DATA_W{1'b0}};
       rb_wr_q    <= 1'b0;
       rb_rd_q    <= 1'b0;
+      rb_jtag_q  <= 1'b0;
     end else begin
-      rb_sel_q <= ((wr_ok | rd_start) & mapped) ? win_onehot : {MB_NUM_WIN{1'b0}};
-      rb_wr_q  <= wr_ok;
-      rb_rd_q  <= rd_start & mapped;
+      if (jtag_take) begin
+        rb_sel_q <= jtag_onehot;
+      end else begin
+        rb_sel_q <= ((wr_ok | rd_start) & mapped) ? win_onehot : {MB_NUM_WIN{1'b0}};
+      end
+      rb_wr_q   <= wr_ok | (jtag_take & jtag_wr);
+      rb_rd_q   <= (rd_start & mapped) | (jtag_take & ~jtag_wr);
+      rb_jtag_q <= jtag_take;
       if (start) begin
         rb_addr_q  <= {paddr_i[OFS_W-1:2], 2'b00};
         rb_wdata_q <= pwdata_i;
+      end else if (jtag_take) begin
+        rb_addr_q  <= {jtag_addr[OFS_W-3:0], 2'b00};
+        rb_wdata_q <= jtag_wdata;
       end
     end
   end
@@ -244,8 +305,26 @@ module mb_reg #(
     prdata_o = rd_err ? {DATA_W{1'b0}} : rd_mux;
   end
 
-  assign pready_o = pready_q;
+  assign pready_o  = pready_q;
   assign pslverr_o = pslverr_q | rd_err;
+
+  // JTAG READ RETURN
+  always @(posedge clk or negedge rst_clk_n) begin
+    if (!rst_clk_n) begin
+      jtag_rd_sel_q <= {MB_NUM_WIN{1'b0}};
+    end else begin
+      jtag_rd_sel_q <= (rb_jtag_q & rb_rd_q) ? rb_sel_q : {MB_NUM_WIN{1'b0}};
+    end
+  end
+
+  always @(*) begin
+    jtag_rd_err = 1'b0;
+    jtag_rd_mux = win0_rdata_q & {DATA_W{jtag_rd_sel_q[MB_WIN_REG]}};
+    for (r = 1; r < MB_NUM_WIN; r = r + 1) begin
+      jtag_rd_err = jtag_rd_err | (jtag_rd_sel_q[r] & rb_err_i[r]);
+      jtag_rd_mux = jtag_rd_mux | (rb_rdata_i[r*DATA_W+:DATA_W] & {DATA_W{jtag_rd_sel_q[r]}});
+    end
+  end
 
   // WINDOW 0 ACCESS
   assign win0_wr = rb_wr_q & rb_sel_q[MB_WIN_REG];
@@ -301,7 +380,9 @@ module mb_reg #(
       run_stop_q <= 1'b0;
       chk_req_q  <= 1'b0;
       chk_stop_q <= 1'b0;
+      key_port_q <= 1'b0;
     end else begin
+      key_port_q <= rb_jtag_q;
       run_req_q  <= win0_wr & ~frz & (win0_word == WORD_RUN_CTRL) & key_start;
       run_stop_q <= win0_wr & ~frz & (win0_word == WORD_RUN_CTRL) & ~key_start;
       chk_req_q  <= win0_wr & ~frz & (win0_word == WORD_SELFCHK) & key_start;
@@ -316,6 +397,7 @@ module mb_reg #(
   assign chk_req_o  = chk_req_q;
   assign chk_fi_o   = chk_fi_q;
   assign chk_stop_o = chk_stop_q;
+  assign key_port_o = key_port_q;
 
   // ACCESS FAULT
   always @(posedge clk or negedge rst_clk_n) begin
@@ -357,6 +439,7 @@ module mb_reg #(
       .abort_code_i (abort_code_i),
       .cur_stage_i  (cur_stage_i),
       .post_end_i   (post_end_i),
+      .post_port_i  (post_port_i),
       .rd_word_i    (win0_word[5:0]),
       .rd_data_o    (bank_rdata),
       .bank_ready_o (bank_ready_o)
@@ -385,6 +468,7 @@ module mb_reg #(
           win0_rdata_d[17]        = sw_busy_i;
           win0_rdata_d[18]        = sched_on_i;
           win0_rdata_d[19]        = clk_degraded_i;
+          win0_rdata_d[20]        = sw_port_i;
         end
         WORD_IRQ_EN: begin
           win0_rdata_d[EVT_W-1:0] = irq_en_q;

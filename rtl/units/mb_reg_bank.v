@@ -19,6 +19,7 @@ module mb_reg_bank (
     input  wire [`MB_CODE_W-1:0] abort_code_i,
     input  wire [ `MB_STG_W-1:0] cur_stage_i,
     input  wire                  post_end_i,
+    input  wire [           1:0] post_port_i,
     input  wire [           5:0] rd_word_i,
     output reg  [          31:0] rd_data_o,
     output wire                  bank_ready_o
@@ -49,10 +50,12 @@ module mb_reg_bank (
 
   // RETAINED STATE
   reg     [   RUN_W-1:0] run_q;
+  reg     [         1:0] port_q;  // 0 strap, 1 APB key, 2 JTAG key
   reg                    active_q;
   reg     [   STG_W-1:0] cur_q;
   reg     [   SET_W-1:0] stage_q;
   reg     [   RUN_W-1:0] prev_run_q;
+  reg     [         1:0] prev_port_q;
   reg     [   SET_W-1:0] prev_stage_q;
   reg                    first_valid_q;
   reg     [   STG_W-1:0] first_stage_q;
@@ -65,10 +68,12 @@ module mb_reg_bank (
   reg     [MB_RES_W-1:0] pend_res_q;
 
   reg     [   RUN_W-1:0] run_d;
+  reg     [         1:0] port_d;
   reg                    active_d;
   reg     [   STG_W-1:0] cur_d;
   reg     [   SET_W-1:0] stage_d;
   reg     [   RUN_W-1:0] prev_run_d;
+  reg     [         1:0] prev_port_d;
   reg     [   SET_W-1:0] prev_stage_d;
   reg                    first_valid_d;
   reg     [   STG_W-1:0] first_stage_d;
@@ -103,10 +108,12 @@ module mb_reg_bank (
   // NEXT STATE
   always @(*) begin
     run_d         = run_q;
+    port_d        = port_q;
     active_d      = active_q;
     cur_d         = cur_q;
     stage_d       = stage_q;
     prev_run_d    = prev_run_q;
+    prev_port_d   = prev_port_q;
     prev_stage_d  = prev_stage_q;
     first_valid_d = first_valid_q;
     first_stage_d = first_stage_q;
@@ -121,8 +128,10 @@ module mb_reg_bank (
     // bank clear keeps the run tracking
     if (clr_i) begin
       run_d         = {RUN_W{1'b0}};
+      port_d        = 2'd0;
       stage_d       = {SET_W{1'b0}};
       prev_run_d    = {RUN_W{1'b0}};
+      prev_port_d   = 2'd0;
       prev_stage_d  = {SET_W{1'b0}};
       first_valid_d = 1'b0;
       first_stage_d = {STG_W{1'b0}};
@@ -156,8 +165,10 @@ module mb_reg_bank (
     // start of a power-on test
     if (seq_ok && post_begin_i) begin
       prev_run_d   = run_d;
+      prev_port_d  = port_d;
       prev_stage_d = stage_d;
       run_d        = run_d + 1'b1;
+      port_d       = post_port_i;
       for (s = 0; s < MB_NUM_STAGES; s = s + 1) begin
         stage_d[s*MB_RES_W+:MB_RES_W] = REC_NOT_RUN;
       end
@@ -222,10 +233,12 @@ module mb_reg_bank (
   always @(posedge clk or negedge rst_ret_clk_n) begin
     if (!rst_ret_clk_n) begin
       run_q         <= {RUN_W{1'b0}};
+      port_q        <= 2'd0;
       active_q      <= 1'b0;
       cur_q         <= {STG_W{1'b0}};
       stage_q       <= {SET_W{1'b0}};
       prev_run_q    <= {RUN_W{1'b0}};
+      prev_port_q   <= 2'd0;
       prev_stage_q  <= {SET_W{1'b0}};
       abort_valid_q <= 1'b0;
       abort_run_q   <= {RUN_W{1'b0}};
@@ -235,10 +248,12 @@ module mb_reg_bank (
       pend_res_q    <= {MB_RES_W{1'b0}};
     end else if (!frz) begin
       run_q         <= run_d;
+      port_q        <= port_d;
       active_q      <= active_d;
       cur_q         <= cur_d;
       stage_q       <= stage_d;
       prev_run_q    <= prev_run_d;
+      prev_port_q   <= prev_port_d;
       prev_stage_q  <= prev_stage_d;
       abort_valid_q <= abort_valid_d;
       abort_run_q   <= abort_run_d;
@@ -305,6 +320,7 @@ module mb_reg_bank (
         rd_data_o[15:0]  = run_q;
         rd_data_o[16]    = active_q;
         rd_data_o[22:20] = cur_q;
+        rd_data_o[25:24] = port_q;
       end
       WORD_FIRST: begin
         rd_data_o[2:0]   = first_stage_q;
@@ -324,7 +340,8 @@ module mb_reg_bank (
         rd_data_o[31] = pend_valid_q;
       end
       WORD_PREV_RUN: begin
-        rd_data_o[15:0] = prev_run_q;
+        rd_data_o[15:0]  = prev_run_q;
+        rd_data_o[25:24] = prev_port_q;
       end
       default: begin
         for (k = 0; k < MB_NUM_STAGES; k = k + 1) begin

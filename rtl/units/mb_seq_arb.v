@@ -16,12 +16,14 @@ module mb_seq_arb #(
     input  wire                              chk_req_i,
     input  wire                              chk_fi_i,
     input  wire                              chk_stop_i,
+    input  wire                              req_port_i,     // 0 APB, 1 JTAG
     input  wire                              sup_evt_i,
     input  wire                              post_active_i,
     input  wire [                       4:0] post_start_i,
     input  wire [                       4:0] post_abort_i,
     input  wire [                       4:0] post_hung_i,
     output wire                              post_grant_o,
+    output reg  [                       1:0] post_port_o,
     output wire [                       4:0] post_done_o,
     output wire [ `MB_NUM_ENG*`MB_RES_W-1:0] post_result_o,
     output wire [ `MB_NUM_ENG*`MB_OWN_W-1:0] owner_o,
@@ -36,6 +38,7 @@ module mb_seq_arb #(
     output reg                               chk_done_ev_o,
     output reg                               chk_pass_o,
     output wire                              sw_busy_o,
+    output reg                               sw_port_o,
     output reg                               busy_evt_o,
     output reg                               busy_hung_o,
     output reg  [            `MB_ITEM_W-1:0] busy_item_o,
@@ -132,11 +135,18 @@ module mb_seq_arb #(
   wire tgt_sched = run_tgt_i == MB_TGT_SCHED;
   wire tgt_repload = run_tgt_i == MB_TGT_REPLOAD;
 
+  // OWNER PORT
+  // While a software run or self-check is active, a keyed request from the
+  // other port is refused here, whatever its target, and is not decoded
+  // further.
+  wire key_req = (run_req_i || chk_req_i) && !frz;
+  wire port_refuse = key_req && (|own_sw) && (req_port_i != sw_port_o);
+
   wire strap_take = !strap_seen_q && bank_ready_i && !frz;
-  wire post_key = run_req_i && tgt_post && !frz;
-  wire sched_key = run_req_i && tgt_sched && !frz && (HAS_RTS != 0);
+  wire post_key = run_req_i && tgt_post && !frz && !port_refuse;
+  wire sched_key = run_req_i && tgt_sched && !frz && !port_refuse && (HAS_RTS != 0);
   wire sw_run = run_req_i && (tgt_lbist || tgt_mbist || tgt_img || tgt_repload);
-  wire sw_req = (sw_run || chk_req_i) && !frz;
+  wire sw_req = (sw_run || chk_req_i) && !frz && !port_refuse;
   wire sw_chk = !sw_run;
 
   reg [2:0] sw_eng;
@@ -348,6 +358,25 @@ module mb_seq_arb #(
     end
   end
 
+  // PORTS OF THE LATEST RUNS
+  // The POST port is loaded with the grant and read by the bank with the
+  // begin pulse one cycle later.
+  always @(posedge clk or negedge rst_clk_n) begin
+    if (!rst_clk_n) begin
+      sw_port_o   <= 1'b0;
+      post_port_o <= 2'd0;
+    end else begin
+      if (sw_grant) begin
+        sw_port_o <= req_port_i;
+      end
+      if (strap_take && post_en_i) begin
+        post_port_o <= 2'd0;
+      end else if (post_grant) begin
+        post_port_o <= req_port_i ? 2'd2 : 2'd1;
+      end
+    end
+  end
+
   // RUN DONE EVENTS
   wire [MB_NUM_ENG-1:0] sw_done = done_eff & own_sw;
   wire chk_done = sw_done[MB_ENG_LBIST] && chk_run_q;
@@ -408,10 +437,11 @@ module mb_seq_arb #(
       busy_hung_o <= 1'b0;
       busy_item_o <= 8'd0;
     end else begin
-      busy_evt_o  <= post_refuse || sw_refuse;
+      busy_evt_o  <= post_refuse || sw_refuse || port_refuse;
       busy_hung_o <= sw_held;
-      if (post_refuse || sw_refuse) begin
-        busy_item_o <= (sw_refuse && sw_chk) ? CHK_ITEM : {4'd0, run_tgt_i};
+      if (post_refuse || sw_refuse || port_refuse) begin
+        busy_item_o <= ((sw_refuse && sw_chk) || (port_refuse && chk_req_i)) ?
+            CHK_ITEM : {4'd0, run_tgt_i};
       end
     end
   end
