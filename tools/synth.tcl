@@ -9,8 +9,8 @@ read_lef -library $kit/lef/sg13g2_stdcell.lef
 
 # FILE LIST
 switch -- $build {
-  0 { set list_file rtl/mb_large.f; set clocks {clk clk_ref mclk0 mclk1 mclk2 mclk3} }
-  1 { set list_file rtl/mb_small.f; set clocks {clk clk_ref mclk0 mclk1} }
+  0 { set list_file rtl/mb_large.f; set clocks {clk clk_ref tck mclk0 mclk1 mclk2 mclk3} }
+  1 { set list_file rtl/mb_small.f; set clocks {clk clk_ref tck mclk0 mclk1} }
   default { puts "synth: unknown build $build"; exit 1 }
 }
 set sources {}
