@@ -172,7 +172,7 @@ $(RESULTS)/four/%: FORCE
 # UNIT TESTBENCHES (name:top:build[:plusargs separated by commas])
 UNIT_PASSED = ^(PASS $(RUN_NAME)|$(RUN_NAME): PASS)
 LBIST_CASES := dv/tests/cases/lbist
-UNIT_RUNS := mbist:tb_mbist:0 mbist:tb_mbist:1 bira:tb_bira:0 bira:tb_bira:1 rep:tb_rep:0 rep:tb_rep:1 lbist:tb_lbist:0 lbist:tb_lbist:1 \
+UNIT_RUNS := mbist:tb_mbist:0 mbist:tb_mbist:1 bira:tb_bira:0 bira:tb_bira:1 rep:tb_rep:0 rep:tb_rep:1 tap:tb_tap:0 tap:tb_tap:1 lbist:tb_lbist:0 lbist:tb_lbist:1 \
   lbist:tb_lbist:0:+case=$(LBIST_CASES)/short_l16.txt \
   lbist:tb_lbist:0:+case=$(LBIST_CASES)/short_l16.txt,+table_reads \
   lbist:tb_lbist:0:+case=$(LBIST_CASES)/reset_l16.txt \

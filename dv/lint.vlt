@@ -23,8 +23,9 @@ lint_off -rule WIDTHTRUNC -file "dv/tests/*" -match "*Function Argument*"
 lint_off -rule UNUSEDPARAM -file "dv/*"
 lint_off -rule UNUSEDSIGNAL -file "dv/*"
 
-// Model fields that tests set through the model's handle.
+// Model and JTAG debugger fields that tests set through the handle.
 lint_off -rule UNDRIVEN -file "dv/model/*"
+lint_off -rule UNDRIVEN -file "dv/bfm/mb_jtag_bfm.sv"
 
 // The model package and its classes are split into include files.
 lint_off -rule DECLFILENAME -file "dv/*"

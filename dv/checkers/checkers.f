@@ -1,4 +1,5 @@
 dv/checkers/mb_reg_chk.sv
+dv/checkers/mb_tap_bridge_chk.sv
 dv/checkers/mb_flt_chk.sv
 dv/checkers/mb_seq_chk.sv
 dv/checkers/mb_top_chk.sv
@@ -11,6 +12,7 @@ dv/checkers/mb_mbist_bira_chk.sv
 dv/checkers/mb_col_chk.sv
 dv/checkers/mb_lbist_chk.sv
 dv/checkers/mb_rts_chk.sv
+dv/checkers/mb_tap_chk.sv
 dv/checkers/tb_mem_inv_chk.sv
 dv/checkers/tb_lbist_inv_chk.sv
 dv/checkers/tb_iso_order_chk.sv

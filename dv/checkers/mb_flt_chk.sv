@@ -118,8 +118,12 @@ module mb_flt_chk (
       (|(status & irq_en_q)) || reg_irq_i
   )));
 
+  // Each write of the bit sends its own pulse. A JTAG bus cycle between two
+  // APB access cycles gives three writes in a row, so the line can be high
+  // for three cycles but never four.
   a_clk_clr_pulse :
-  assert property (@(posedge clk) disable iff (!rst_clk_n) flt_clk_clr_o |=> !flt_clk_clr_o);
+  assert property (@(posedge clk) disable iff (!rst_clk_n)
+      flt_clk_clr_o && $past(flt_clk_clr_o) && $past(flt_clk_clr_o, 2) |=> !flt_clk_clr_o);
 
   /* verilator lint_on SYNCASYNCNET */
 

@@ -1,6 +1,6 @@
 // Protocol and key checks bound into mb_reg.
 module mb_reg_chk #(
-    parameter int BANK_W = 342
+    parameter int BANK_W = 346
 ) (
     input logic              clk,
     input logic              rst_clk_n,
@@ -21,6 +21,8 @@ module mb_reg_chk #(
     input logic [       3:0] rb_wdata_key,
     input logic              rb_wr_o,
     input logic              rb_rd_o,
+    input logic              rb_jtag,
+    input logic              key_port,
     input logic              run_req_o,
     input logic              run_stop_o,
     input logic              chk_req_o,
@@ -96,7 +98,7 @@ module mb_reg_chk #(
       |=> (!rb_wr_o && pready_o && pslverr_o && flt_evt_o));
 
   a_wr_qualified :
-  assert property (@(posedge clk) disable iff (!rst_clk_n) rb_wr_o |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_clk_n) (rb_wr_o && !rb_jtag) |-> $past(
       psel_i && pwrite_i && pprot_priv && (pstrb_i == 4'hF)
   ));
 
@@ -105,8 +107,13 @@ module mb_reg_chk #(
       flt_evt_o |-> (flt_cause_o && (flt_code_o == MB_CODE_ACCESS)));
 
   // REGISTER BUS
+  // A JTAG bus cycle may follow or precede an APB one directly.
   a_bus_strobe_once :
-  assert property (@(posedge clk) disable iff (!rst_clk_n) (rb_wr_o || rb_rd_o) |=> !(rb_wr_o || rb_rd_o));
+  assert property (@(posedge clk) disable iff (!rst_clk_n)
+      ((rb_wr_o || rb_rd_o) && !rb_jtag) |=> !((rb_wr_o || rb_rd_o) && !rb_jtag));
+
+  a_jtag_strobe_once :
+  assert property (@(posedge clk) disable iff (!rst_clk_n) rb_jtag |=> !rb_jtag);
 
   a_bus_sel :
   assert property (@(posedge clk) disable iff (!rst_clk_n) (rb_wr_o || rb_rd_o) |-> ($onehot(
@@ -114,10 +121,15 @@ module mb_reg_chk #(
   ) && !(rb_wr_o && rb_rd_o)));
 
   // KEYS
-  // A run or self-check request traces back to a privileged key write
-  // two cycles earlier on APB and one cycle earlier on the bus.
+  // A run or self-check request traces back to a key write one cycle
+  // earlier on the bus, and from APB to a privileged write two cycles
+  // earlier.
+  a_key_port :
+  assert property (@(posedge clk) disable iff (!rst_clk_n)
+      (run_req_o || run_stop_o || chk_req_o || chk_stop_o) |-> (key_port == $past(rb_jtag)));
+
   a_run_req_keyed :
-  assert property (@(posedge clk) disable iff (!rst_clk_n) run_req_o |-> ($past(
+  assert property (@(posedge clk) disable iff (!rst_clk_n) (run_req_o && !key_port) |-> ($past(
       rb_wr_o && rb_sel_o[MB_WIN_REG] && (rb_addr_o == OFS_RUN_CTRL) &&
                           (rb_wdata_key == MB_KEY_START)
   ) && $past(
@@ -180,6 +192,8 @@ bind mb_reg mb_reg_chk u_mb_reg_chk (
     .rb_wdata_key(rb_wdata_o[3:0]),
     .rb_wr_o(rb_wr_o),
     .rb_rd_o(rb_rd_o),
+    .rb_jtag(rb_jtag_q),
+    .key_port(key_port_o),
     .run_req_o(run_req_o),
     .run_stop_o(run_stop_o),
     .chk_req_o(chk_req_o),
@@ -194,10 +208,12 @@ bind mb_reg mb_reg_chk u_mb_reg_chk (
     .busy_q(busy_q),
     .bank_state({
       u_bank.run_q,
+      u_bank.port_q,
       u_bank.active_q,
       u_bank.cur_q,
       u_bank.stage_q,
       u_bank.prev_run_q,
+      u_bank.prev_port_q,
       u_bank.prev_stage_q,
       u_bank.first_valid_q,
       u_bank.first_stage_q,

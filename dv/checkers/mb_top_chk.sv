@@ -10,6 +10,7 @@ module mb_top_chk #(
     input logic [ 2:0] pprot,
     input logic [NUM_WIN-1:0] rb_sel,
     input logic        rb_wr,
+    input logic        rb_jtag,
     input logic        run_req,
     input logic        chk_req,
     input logic [ 4:0] eng_start,
@@ -44,8 +45,9 @@ module mb_top_chk #(
   end
 
   // NO TEST WITHOUT A PRIVILEGED KEY
+  // A JTAG write is privileged by the unlock, which the bridge checks.
   bus_write_privileged :
-  assert property (@(posedge clk) disable iff (!rst_clk_n) rb_wr |-> priv_wr_q)
+  assert property (@(posedge clk) disable iff (!rst_clk_n) (rb_wr && !rb_jtag) |-> priv_wr_q)
   else $error("register write without a privileged APB write");
 
   key_from_write :
@@ -105,6 +107,7 @@ bind mb_top mb_top_chk #(
     .pprot        (pprot_i),
     .rb_sel       (rb_sel),
     .rb_wr        (rb_wr),
+    .rb_jtag      (u_reg.rb_jtag_q),
     .run_req      (run_req),
     .chk_req      (chk_req),
     .eng_start    (eng_start),

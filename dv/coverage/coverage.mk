@@ -29,7 +29,7 @@ COV_LOCK ?=
 COV_GROUPS ?=
 COV_GROUP_NAMES := $(foreach g,$(COV_GROUPS),$(firstword $(subst :, ,$(g))))
 COV_MODELS := $(if $(COV_GROUP_NAMES),$(foreach g,$(COV_GROUP_NAMES),$(foreach b,$(COV_BUILDS),tb_top-$(g).b$(b))), \
-  $(foreach b,$(COV_BUILDS),tb_top.b$(b))) $(foreach b,$(COV_BUILDS),tb_lbist.b$(b) tb_mbist.b$(b) tb_bira.b$(b) tb_rep.b$(b))
+  $(foreach b,$(COV_BUILDS),tb_top.b$(b))) $(foreach b,$(COV_BUILDS),tb_lbist.b$(b) tb_mbist.b$(b) tb_bira.b$(b) tb_rep.b$(b) tb_tap.b$(b))
 COV_BINARIES := $(foreach m,$(COV_MODELS),$(COV_DIR)/obj/$(m)/Vtb)
 COV_SOURCES := $(shell find rtl dv -type f -name '*.*v*' -o -type f -name '*.f' 2>/dev/null)
 
@@ -39,6 +39,7 @@ COV_FILES_tb_lbist = -f dv/unit/lbist/files.f -GBUILD=$(1)
 COV_FILES_tb_mbist = -f dv/unit/mbist/files.f -GBUILD=$(1)
 COV_FILES_tb_bira = -f dv/unit/bira/files.f -GBUILD=$(1)
 COV_FILES_tb_rep = -f dv/unit/rep/files.f -GBUILD=$(1)
+COV_FILES_tb_tap = -f dv/unit/tap/files.f -GBUILD=$(1)
 
 # Split output keeps every C++ file small enough to compile in parallel.
 # Every test is a function of its own (TB_TEST in tb_tests.svh), so no

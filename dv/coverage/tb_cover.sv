@@ -28,7 +28,12 @@ module tb_cover (
     input logic        post_done,
     input logic        rep_shift,
     input logic        rep_upd,
-    input logic        ram_access
+    input logic        ram_access,
+    input logic        tck,
+    input logic        trst_n,
+    input logic        tms,
+    input logic        tdi,
+    input logic        tdo
 );
 
   `include "mb_defs.vh"
@@ -297,6 +302,94 @@ module tb_cover (
     end
   end
 
+  // JTAG
+  // A TAP on the pins follows the port: every state and transition, the
+  // operation of every update of ACCESS and the status of every capture.
+  typedef enum int {
+    OP_NOP,
+    OP_READ,
+    OP_WRITE,
+    OP_NOP3,
+    OP_CLEAR,
+    OP_BAD_SCAN
+  } jtag_op_t;
+
+  mb_tlm_pkg::tap_state_t tap_state;  // reset by trst_n_i, low at time 0
+  mb_tlm_pkg::tap_state_t tap_from;
+  bit                     tap_tms;
+  logic [4:0]             tap_ir;
+  logic [4:0]             tap_ir_shift;
+  logic [48:0]            tap_dr;
+  int unsigned            tap_shifts;
+  jtag_op_t               jtag_op;
+  logic [1:0]             jtag_status;
+
+  covergroup cg_jtag_tap;
+    // Explicit bins: an enum of int would get 64 automatic bins in Verilator.
+    cp_state: coverpoint tap_from {
+      bins state[] = {[mb_tlm_pkg::TAP_RESET:mb_tlm_pkg::TAP_UPDATE_IR]};
+    }
+    cp_tms: coverpoint tap_tms;
+    x_transition: cross cp_state, cp_tms;
+  endgroup
+
+  covergroup cg_jtag_op;
+    cp_op: coverpoint jtag_op {
+      bins op[] = {OP_NOP, OP_READ, OP_WRITE, OP_NOP3, OP_CLEAR, OP_BAD_SCAN};
+    }
+  endgroup
+
+  covergroup cg_jtag_status;
+    cp_status: coverpoint jtag_status {
+      bins ok = {mb_tlm_pkg::JTAG_OK};
+      bins failed = {mb_tlm_pkg::JTAG_FAILED};
+      bins busy = {mb_tlm_pkg::JTAG_BUSY};
+    }
+  endgroup
+
+  cg_jtag_tap tap_cover = new;
+  cg_jtag_op jtag_op_cover = new;
+  cg_jtag_status jtag_status_cover = new;
+
+  always @(posedge tck or negedge trst_n or negedge rst_ret_n) begin
+    if (trst_n !== 1'b1 || rst_ret_n !== 1'b1) begin
+      tap_state <= mb_tlm_pkg::TAP_RESET;
+      tap_ir <= mb_tlm_pkg::JTAG_IR_IDCODE;
+    end else begin
+      tap_from = tap_state;
+      tap_tms = (tms === 1'b1);
+      tap_cover.sample();
+      case (tap_state)
+        mb_tlm_pkg::TAP_CAPTURE_DR: tap_shifts <= 0;
+        mb_tlm_pkg::TAP_SHIFT_DR: begin
+          // the status leaves first, LSB first
+          if (tap_ir == mb_tlm_pkg::JTAG_IR_ACCESS && tap_shifts == 0) jtag_status[0] = tdo;
+          if (tap_ir == mb_tlm_pkg::JTAG_IR_ACCESS && tap_shifts == 1) begin
+            jtag_status[1] = tdo;
+            if (!$isunknown(jtag_status)) jtag_status_cover.sample();
+          end
+          tap_dr <= {tdi, tap_dr[48:1]};
+          tap_shifts <= tap_shifts + 1;
+        end
+        mb_tlm_pkg::TAP_UPDATE_DR: begin
+          if (tap_ir == mb_tlm_pkg::JTAG_IR_ACCESS) begin
+            if (tap_shifts != mb_tlm_pkg::JTAG_ACCESS_LEN) jtag_op = OP_BAD_SCAN;
+            else if (tap_dr[48]) jtag_op = OP_CLEAR;
+            else jtag_op = jtag_op_t'(tap_dr[1:0]);
+            jtag_op_cover.sample();
+          end
+        end
+        mb_tlm_pkg::TAP_CAPTURE_IR: tap_ir_shift <= mb_tlm_pkg::JTAG_IR_CAPTURE;
+        mb_tlm_pkg::TAP_SHIFT_IR: tap_ir_shift <= {tdi, tap_ir_shift[4:1]};
+        mb_tlm_pkg::TAP_UPDATE_IR: tap_ir <= tap_ir_shift;
+        default: ;
+      endcase
+      tap_state <= mb_tlm_pkg::tap_next(tap_state, tms === 1'b1);
+      if (mb_tlm_pkg::tap_next(tap_state, tms === 1'b1) == mb_tlm_pkg::TAP_RESET)
+        tap_ir <= mb_tlm_pkg::JTAG_IR_IDCODE;
+    end
+  end
+
 endmodule
 
 bind mb_top tb_cover u_tb_cover (
@@ -328,5 +421,10 @@ bind mb_top tb_cover u_tb_cover (
     .post_done   (post_done_o),
     .rep_shift   (rep_shift_o),
     .rep_upd     (rep_upd_o),
-    .ram_access  (|ram_cs_o)
+    .ram_access  (|ram_cs_o),
+    .tck         (tck_i),
+    .trst_n      (trst_n_i),
+    .tms         (tms_i),
+    .tdi         (tdi_i),
+    .tdo         (tdo_o)
 );

@@ -21,6 +21,17 @@ package mb_tlm_pkg;
     return {1'b1, 4'h0, 3'(stage), code, 16'(run)};
   endfunction
 
+  // SOFTWARE PORTS
+  // RUN.PORT and PREV_RUN.PORT take the port of the POST; STATUS.SW_PORT is
+  // 0 for APB and 1 for JTAG.
+  localparam logic [1:0] PORT_STRAP = 2'd0;
+  localparam logic [1:0] PORT_APB = 2'd1;
+  localparam logic [1:0] PORT_JTAG = 2'd2;
+
+  function automatic logic [31:0] port_field(input logic [1:0] port);
+    return {6'd0, port, 24'd0};
+  endfunction
+
   // POST KEY AGAINST A WARM RESET
   localparam int KEY_TO_REQUEST = 2;  // APB setup to the run request at mb_seq
   localparam int REQUEST_TO_BEGIN = 1;  // run request to the start of the test in the bank
@@ -90,6 +101,10 @@ package mb_tlm_pkg;
     logic        [31:0] pend;
     bit                 run_active;
     int                 cleared_below;  // stages of this run recorded before a bank clear
+    logic        [ 1:0] run_port;
+    logic        [ 1:0] prev_port;
+    logic        [ 1:0] start_port;  // port of the next POST the bank begins
+    bit                 sw_port;  // STATUS.SW_PORT
 
     // FAULT COLLECTOR AND STATUS
     logic        [15:0] flt_status;
@@ -130,6 +145,10 @@ package mb_tlm_pkg;
       pend       = '0;
       run_active = 1'b0;
       cleared_below = 0;
+      run_port   = PORT_STRAP;
+      prev_port  = PORT_STRAP;
+      start_port = PORT_STRAP;
+      sw_port    = 1'b0;
       flt_status = '0;
       foreach (flt_count[i]) flt_count[i] = 0;
       flt_first = '0;
@@ -146,6 +165,8 @@ package mb_tlm_pkg;
     // warm_reset(): software registers back to reset, the bank recovers an interrupted POST
     function void warm_reset();
       config_defaults();
+      start_port = PORT_STRAP;
+      sw_port = 1'b0;
       reg_status = '0;
       post_done  = 1'b0;
       post_pass  = 1'b0;
@@ -271,6 +292,8 @@ package mb_tlm_pkg;
       if (run_active) cleared_below = lowest_unrecorded();
       run_number  = 0;
       prev_number = 0;
+      run_port    = PORT_STRAP;
+      prev_port   = PORT_STRAP;
       foreach (stage_rec[s]) begin
         stage_rec[s] = '0;
         prev_rec[s]  = '0;
@@ -280,9 +303,20 @@ package mb_tlm_pkg;
       pend  = '0;
     endfunction
 
+    // register_write(addr, data, jtag): a privileged full-word write of
+    // window 0 as it reaches the bank and the port of the next POST, the
+    // same from APB and from JTAG
+    function void register_write(logic [15:0] addr, logic [31:0] data, bit jtag);
+      if (addr == 16'h0004 && data[3:0] == MB_KEY_START && data[7:4] == MB_TGT_POST)
+        start_port = jtag ? PORT_JTAG : PORT_APB;
+      if (addr == 16'h0104 && data[3:0] == MB_KEY_START) bank_clear();
+    endfunction
+
     // post_begin(): what the bank does at the start of a power-on test
     function void post_begin();
       prev_number = run_number;
+      prev_port = run_port;
+      run_port = start_port;
       foreach (stage_rec[s]) begin
         prev_rec[s]  = stage_rec[s];
         stage_rec[s] = '0;
@@ -509,5 +543,6 @@ package mb_tlm_pkg;
   `include "mb_tlm_eng.svh"
   `include "mb_tlm_regs.svh"
   `include "mb_tlm_arb.svh"
+  `include "mb_tlm_jtag.svh"
 
 endpackage

@@ -9,6 +9,7 @@ dv/bfm/mb_adc_bfm.sv
 dv/bfm/mb_clk_src_bfm.sv
 dv/bfm/mb_sram_bfm.sv
 dv/bfm/mb_iso_bfm.sv
+dv/bfm/mb_jtag_bfm.sv
 dv/cut/mb_cut_cg.v
 dv/cut/mb_cut_mac_crc.v
 dv/cut/mb_cut_domain.v

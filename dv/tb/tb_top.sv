@@ -337,6 +337,32 @@ module tb_top;
     end
   end
 
+  // JTAG
+  wire tck;
+  wire trst_n;
+  wire tms;
+  wire tdi;
+  wire jtag_unlock;
+  wire tdo;
+  wire tdo_en;
+
+  mb_jtag_if jtag_pins (
+      .ref_clk(clk),
+      .tdo    (tdo),
+      .tdo_en (tdo_en)
+  );
+
+  assign tck = jtag_pins.tck;
+  assign trst_n = jtag_pins.trst_n;
+  assign tms = jtag_pins.tms;
+  assign tdi = jtag_pins.tdi;
+  assign jtag_unlock = jtag_pins.jtag_unlock;
+
+  // Built at its declaration, because the tests and the pins wait on its
+  // fields and a Verilator model reads them through the handle from the
+  // first time step.
+  mb_jtag_pkg::mb_jtag_bfm jtag = new(jtag_pins);
+
   // RADAR WINDOW AND STATUS OUTPUTS
   logic rts_win;
   wire  rts_busy;
@@ -421,7 +447,14 @@ module tb_top;
       .post_pass_o   (post_pass),
       .clk_degraded_o(clk_degraded),
       .err_n_o       (err_n),
-      .irq_o         (irq)
+      .irq_o         (irq),
+      .tck_i         (tck),
+      .trst_n_i      (trst_n),
+      .tms_i         (tms),
+      .tdi_i         (tdi),
+      .tdo_o         (tdo),
+      .tdo_en_o      (tdo_en),
+      .jtag_unlock_i (jtag_unlock)
   );
 
   // TRANSACTION-LEVEL MODEL

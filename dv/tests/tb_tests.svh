@@ -34,6 +34,7 @@
 `include "test_regs.svh"
 `include "test_sources.svh"
 `include "test_bank_points.svh"
+`include "tb_tests_jtag.svh"
 
 // TEST SELECTION
 task automatic run_test(input string name);
@@ -72,6 +73,7 @@ task automatic run_test(input string name);
   if (!found) run_test_eng(name, found);
   if (!found) run_test_safety(name, found);
   if (!found) run_test_service(name, found);
+  if (!found) run_test_jtag(name, found);
 `endif
 `ifdef MB_TB_GROUP_mem_clk
   if (!found) run_test_clk(name, found);

@@ -183,6 +183,7 @@ endtask
 
 task automatic run_key(input logic [3:0] target, input logic [3:0] key = MB_KEY_START,
                        input logic [5:0] mode = '0);
+  tlm.register_write(REG_RUN_CTRL, {18'd0, mode, target, key}, 1'b0);
   wr(REG_RUN_CTRL, {18'd0, mode, target, key});
 endtask
 
@@ -327,6 +328,7 @@ task automatic check_bank(input string when);
   rd(REG_RUN, data);
   check_eq({when, ": RUN.NUMBER"}, data[15:0], tlm.run_number);
   check_eq({when, ": RUN.ACTIVE"}, data[16], tlm.run_active);
+  check_eq({when, ": RUN.PORT"}, data[25:24], tlm.run_port);
   for (int s = 0; s < MB_NUM_STAGES; s++) begin
     rd(REG_STAGE0 + 16'(4 * s), data);
     tb_checks++;
@@ -348,7 +350,8 @@ task automatic check_bank(input string when);
   rd_check(REG_ABORT, tlm.abort, '1, {when, ": ABORT"});
   // with VALID clear, only VALID is compared
   rd_check(REG_PEND, tlm.pend, tlm.pend[31] ? '1 : 32'h8000_0000, {when, ": PEND"});
-  rd_check(REG_PREV_RUN, tlm.prev_number, 32'h0000_FFFF, {when, ": PREV_RUN"});
+  rd_check(REG_PREV_RUN, tlm.prev_number | mb_tlm_pkg::port_field(tlm.prev_port), 32'h0300_FFFF,
+           {when, ": PREV_RUN"});
   for (int s = 0; s < MB_NUM_STAGES; s++) begin
     rd_check(REG_PREV_STAGE0 + 16'(4 * s), tlm.prev_rec[s], '1, $sformatf(
              "%s: PREV_STAGE%0d", when, s));
@@ -389,6 +392,7 @@ task automatic finish_test();
   bfm_errors = apb.timing_violations + ahb.protocol_errors + adc.overlap_errors;
   for (int d = 0; d < MB_NDOM; d++) bfm_errors += iso_violations[d];
   bfm_errors += prdata_violations;
+  bfm_errors += jtag.tdo_en_errors + jtag.tdo_unknown + jtag.tdo_edge_errors;
   if (bfm_errors != 0)
     fail($sformatf("%0d protocol errors in the bus-functional models", bfm_errors));
   figure("apb_transfers", apb.transfers);

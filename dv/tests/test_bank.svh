@@ -51,12 +51,13 @@ task automatic test_bank_records();
   post_start_key();
   tlm.post();
   clocks(20);
-  rd_check(REG_RUN, {9'd0, 3'(MB_STG_MEM), 3'd0, 1'b1, 16'd2}, '1, "RUN at MEM");
+  rd_check(REG_RUN, {9'd0, 3'(MB_STG_MEM), 3'd0, 1'b1, 16'd2} | mb_tlm_pkg::port_field(tlm.run_port),
+           '1, "RUN at MEM");
   rd_check(REG_STAGE0 + 16'(4 * MB_STG_MEM), 32'h0, '1, "MEM record NOT RUN while it runs");
   rd_check(REG_STAGE0 + 16'(4 * MB_STG_LOGIC), 32'h0, '1, "LOGIC record NOT RUN");
   rd_check(REG_STAGE0 + 16'(4 * MB_STG_IMG), 32'h0, '1, "IMG record NOT RUN");
   rd_check(REG_STAGE0, tlm.stage_rec[MB_STG_SUP], '1, "SUP record while MEM runs");
-  rd_check(REG_PREV_RUN, 32'd1, '1, "PREV_RUN while MEM runs");
+  rd_check(REG_PREV_RUN, 32'd1 | mb_tlm_pkg::port_field(tlm.prev_port), '1, "PREV_RUN while MEM runs");
   rd_check(REG_PEND, {1'b1, 7'd0, tlm.stage_rec[MB_STG_IMG][23:0]}, '1, "IMG in the pending slot");
   watch_recording(tlm.post_max + 100, done);
   check(done, "POST on the missing memory engine did not finish");
@@ -107,6 +108,8 @@ task automatic test_bank_records();
   wr(REG_BANK_CLR, 32'hA);
   tlm.run_number = 0;
   tlm.prev_number = 0;
+  tlm.run_port = mb_tlm_pkg::PORT_STRAP;
+  tlm.prev_port = mb_tlm_pkg::PORT_STRAP;
   tlm.first = mb_tlm_pkg::first_record(MB_STG_MEM, tlm.stage_rec[MB_STG_MEM]);
   foreach (tlm.prev_rec[s]) tlm.prev_rec[s] = '0;
   tlm.stage_rec[MB_STG_SUP] = '0;
@@ -140,7 +143,8 @@ task automatic test_bank_warm();
       ((tlm.fail_time[MB_STG_IMG] > tlm.fail_time[MB_STG_MEM]) ? tlm.fail_time[MB_STG_IMG] :
           tlm.fail_time[MB_STG_MEM]) + mb_tlm_pkg::ABORT_TIMEOUT + 400);
   rd_check(REG_PEND, {1'b1, 7'd0, tlm.stage_rec[MB_STG_IMG][23:0]}, '1, "PEND before warm reset");
-  rd_check(REG_RUN, {9'd0, 3'(MB_STG_LOGIC), 3'd0, 1'b1, 16'd1}, '1, "RUN before warm reset");
+  rd_check(REG_RUN, {9'd0, 3'(MB_STG_LOGIC), 3'd0, 1'b1, 16'd1} | mb_tlm_pkg::port_field(tlm.run_port),
+           '1, "RUN before warm reset");
 
   // warm reset while LOGIC runs, strap high so a new POST follows the recovery
   tlm.interrupt(MB_STG_LOGIC, 1'b1);
@@ -155,7 +159,8 @@ task automatic test_bank_warm();
   rd(REG_RUN, data);
   check_eq("RUN.NUMBER of the strap POST", data[15:0], recovered_number + 1);
   check_eq("RUN.ACTIVE of the strap POST", data[16], 1'b1);
-  rd_check(REG_PREV_RUN, recovered_number, '1, "PREV_RUN after recovery");
+  rd_check(REG_PREV_RUN, recovered_number | mb_tlm_pkg::port_field(tlm.run_port), '1,
+           "PREV_RUN after recovery");
   for (int s = 0; s < MB_NUM_STAGES; s++) begin
     rd_check(REG_PREV_STAGE0 + 16'(4 * s), recovered[s], '1, $sformatf("recovered PREV_STAGE%0d", s
              ));

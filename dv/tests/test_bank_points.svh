@@ -258,7 +258,8 @@ task automatic bankp_start_edge(input int offset);
                '1, {what, ": ABORT"});
       rd_check(REG_PEND, 32'h0, 32'h8000_0000, {what, ": PEND"});
       rd_check(REG_FIRST, 32'h0, '1, {what, ": FIRST"});
-      rd_check(REG_PREV_RUN, 32'(number_before), '1, {what, ": PREV_RUN"});
+      rd_check(REG_PREV_RUN, 32'(number_before) | mb_tlm_pkg::port_field(tlm.prev_port), '1,
+               {what, ": PREV_RUN"});
     end
   endcase
   check(err_n === 1'b1, $sformatf("%s: err_n_o low", what));

@@ -45,7 +45,8 @@ task automatic test_keys_stops();
   rd(SEQ_STATUS, data);
   check(data[SEQ_ST_ACTIVE] === 1'b1, "keyed POST not active");
   check_eq("seq STATUS.STAGE while MEM runs", data[10:8], MB_STG_MEM);
-  rd_check(REG_RUN, {9'd0, 3'(MB_STG_MEM), 3'd0, 1'b1, 16'd1}, '1, "RUN while MEM runs");
+  rd_check(REG_RUN, {9'd0, 3'(MB_STG_MEM), 3'd0, 1'b1, 16'd1} | mb_tlm_pkg::port_field(tlm.start_port),
+           '1, "RUN while MEM runs");
   rd_check(REG_STATUS, 32'h1 << ST_POST_BUSY, 32'h0003_0000, "STATUS.POST_BUSY");
   post_start_key();
   tlm.flt_event(MB_SRC_BUSY, MB_CODE_BUSY, 8'(MB_TGT_POST));

@@ -1,0 +1,24 @@
+`include "test_jtag.svh"
+`include "test_jtag_cross.svh"
+`include "test_jtag_runs.svh"
+`include "test_jtag_random.svh"
+
+// TEST SELECTION
+task automatic run_test_jtag(input string name, output bit found);
+  found = 1'b0;
+  fork
+    `TB_TEST(jtag_tap)
+    `TB_TEST(jtag_clocks)
+    `TB_TEST(jtag_lock)
+    `TB_TEST(jtag_reset_sweep)
+    `TB_TEST(jtag_clk_stopped)
+    `TB_TEST(jtag_bad_scan)
+    `TB_TEST(jtag_order)
+    `TB_TEST(jtag_reset_traffic)
+    `TB_TEST(jtag_tck_stop)
+    `TB_TEST(jtag_targets)
+    `TB_TEST(jtag_owner)
+    `TB_TEST(jtag_apb_random)
+    `TB_TEST(jtag_apb_sweep)
+  join
+endtask
