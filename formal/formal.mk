@@ -1,6 +1,6 @@
 FORMAL_DIR ?= $(BUILD)/formal
 SBY ?= sby
-FORMAL_RUNS ?= rst_ctrl flt col_log seq_arb:owner seq_arb:release seq_walk:bmc seq_walk:cover bira rep
+FORMAL_RUNS ?= rst_ctrl flt col_log seq_arb:owner seq_arb:release seq_walk:bmc seq_walk:cover bira rep tap
 
 FORMAL_NAMES := $(subst :,_,$(FORMAL_RUNS))
 $(foreach run,$(FORMAL_RUNS),$(eval FORMAL_RUN_$(subst :,_,$(run)) := $(subst :, ,$(run))))
@@ -25,7 +25,7 @@ $(RESULTS)/proof/%: FORCE
 # SAME PROPERTIES IN SIMULATION
 # Each wrapper also runs as its own testbench with random inputs and checks
 # the concurrent form of its properties. Its files are those of its proof.
-FORMAL_SIMS ?= rst_ctrl flt col_log seq_arb seq_walk bira rep
+FORMAL_SIMS ?= rst_ctrl flt col_log seq_arb seq_walk bira rep tap
 FORMAL_SIM_SEED ?= 1
 formal_files = $(shell awk '/^\[files\]/ { on = 1; next } /^\[/ { on = 0 } on && /\.s?v$$/' formal/$(1).sby)
 
