@@ -242,7 +242,7 @@ mutants-equiv:
 # Mutants shown equivalent by a miter from reset: formal/mutants/ID.sby compares
 # the unit with its mutated copy, whose modules carry the suffix _mutant, in
 # every task of the file. Only a proof that ends in a pass counts.
-MITER_MUTANTS := M38
+MITER_MUTANTS := M38 M43
 
 .PHONY: mutants-miter
 
