@@ -112,6 +112,62 @@ Other suspects were checked and left alone:
   (``UNOPTFLAT``), so its network can be settled more than once per
   step. Only one sample of 30 fell in combinational logic of any kind.
 
+The JTAG debugger in Verilator
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The JTAG debugger was a module, and the tests call its scan tasks from
+hundreds of places. Verilator copies a module task into each call site,
+and these timed tasks nest several levels deep, so every JTAG test's
+coroutine held many copies of them. ``jtag_clocks`` came to one function
+of 65 MB of C++, and with ``jtag_targets`` and ``jtag_owner`` the
+compile of a ``tb_top`` model took over an hour. Verilator refuses
+``no_inline_task`` on these tasks, because they drive the port, so the
+three tests ran in the four-state simulator alone for a while.
+
+The debugger is now the class ``mb_jtag_bfm`` of the package
+``mb_jtag_pkg``. Verilator compiles each method once, as a function of
+its own. The class drives its pins through a virtual interface
+``mb_jtag_if``, and ``tb_top`` builds it at its declaration as the handle
+``jtag``, so the tests call it as before. Only the two pins that tests
+touch directly are named through the handle (``jtag.pins.trst_n`` and
+``jtag.pins.jtag_unlock``).
+
+The idle clock and the check that ``tdo_o`` and ``tdo_en_o`` hold while
+``tck`` is high run in the interface, not in the class. A Verilator model
+resumes a process that waits inside a class method at every time step,
+and in a small trial two such waits made a model about twice as slow. A
+wait in the interface is a plain trigger. The unlock pin is set at its
+declaration, because ``jt_begin`` unlocks the port at time 0, and an
+initial block of the interface can run after it.
+
+In the four-state simulator all 30 JTAG runs of the list give the same
+log, byte for byte, with the module and with the class. The figures
+below are for ``tb_top.b0`` on the shared 8-core machine, with three
+jobs and a load average between 7 and 30, so the wall times say little.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - ``tb_top.b0``
+     - Module, without the three tests
+     - Class, with every test
+   * - C++ written by Verilator
+     - 253 MB in 456 files
+     - 189 MB in 452 files
+   * - Largest file
+     - 16.5 MB (``jtag_reset_sweep``)
+     - 8.2 MB (a repair test)
+   * - Largest JTAG test
+     - 16.5 MB (``jtag_reset_sweep``)
+     - 2.4 MB (``jtag_clocks``)
+   * - All JTAG tests
+     - 77 MB (10 tests)
+     - 10 MB (13 tests)
+
+The largest functions are now the repair, logic and memory tests, which
+call the module tasks of the APB master in the same way.
+
 Exclusions
 ~~~~~~~~~~
 
@@ -163,6 +219,14 @@ named but does not fail the run.
      - Access fault count saturated at 255
    * - ``cg_strap_post``
      - Strap POST after a recovery
+   * - ``cg_jtag_tap``
+     - Every TAP state, and each state with TMS low and high, from a TAP
+       model on the JTAG pins
+   * - ``cg_jtag_op``
+     - Update of ACCESS with no operation, read, write, op 3, ``CLEAR``
+       and a bad scan
+   * - ``cg_jtag_status``
+     - Capture of ACCESS with ok, failed and busy
 
 Figures
 ~~~~~~~

@@ -479,3 +479,71 @@ specification answers, each with the test that shows the fix.
      - ``rep_fn_load``, ``rep_fn_window``, ``rep_fn_fault``,
        ``rep_fn_flow``, ``rep_fn_post``, ``rep_fn_retry``, ``rep_fn_stop``
        and ``rep_fn_flow_stop`` (both builds), the repair unit testbench
+
+Review of the JTAG access plan
+------------------------------
+
+The JTAG access plan was reviewed in the same way before its RTL was
+written. JT5 was found while the TAP was built, by reading the reset
+paths of its held fields.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - JT1
+     - ``rst_n`` or ``trst_n_i`` asserts while the ``clk`` side copies a
+       JTAG request. The held operation, address and data clear inside
+       the setup window and a torn write lands, possibly on a retained
+       register.
+     - High
+     - The held fields change only at an accepted update and are reset
+       only by the power-on reset. The ``clk`` side copies them in the
+       cycle after it sees the toggle. A request that meets the
+       synchronized ``trst_n_i`` or a warm reset at its copy edge ends
+       failed, and one copied before completes or fails as a whole.
+     - ``jtag_reset_sweep``, ``jtag_reset_traffic``, the proof
+       ``tap``
+   * - JT2
+     - ``clk`` stops for the fallback and the debugger updates twice. The
+       toggle flips back, neither operation is done, and the debugger
+       captures a stale ok.
+     - Medium
+     - An update while the previous access is pending changes neither
+       the toggle nor a field. It sets a sticky busy that only the
+       ``CLEAR`` bit removes.
+     - ``jtag_clk_stopped``, the TAP unit testbench
+   * - JT3
+     - The debugger recovers with five TMS-high clocks from Shift-DR, and
+       Update-DR performs a privileged write of shifted capture bits, for
+       example a stop key.
+     - Medium
+     - Update acts only when exactly 49 bits were shifted since
+       Capture-DR, and a no-operation exists. Any other count performs
+       nothing and reports failed at the next capture.
+     - ``jtag_bad_scan``, the TAP unit testbench
+   * - JT4
+     - The CPU and a debugger run software tests at once and share one set
+       of done, fail and refused bits, so each reads or clears the other's
+       result.
+     - Medium
+     - One port owns software runs at a time. A keyed start from the
+       other port while a software run or self-check is active is refused
+       with BUSY. ``STATUS.SW_PORT`` and ``RUN.PORT`` name the port.
+     - ``jtag_owner``, ``jtag_targets``
+   * - JT5
+     - ``trst_n_i`` falls just before the ``tck_i`` edge that accepts an
+       update. The held fields load with an enable decoded from flops
+       that ``trst_n_i`` clears, so some of them load and the toggle
+       still flips, and the ``clk`` side performs a torn access.
+     - High
+     - The toggle flips one edge after the fields load, from a commit
+       flop that ``trst_n_i`` clears, so an update that meets the test
+       reset is cancelled and never reaches the ``clk`` side.
+     - The TAP unit testbench (random ``trst_n_i`` against updates) and
+       the TAP checker

@@ -132,6 +132,15 @@ Proofs
      - 8 rows of two 4-bit words (``AW`` = 4, ``CW`` = 1, ``DW`` = 4), the
        watched fail chosen freely
      - ``smtbmc`` with Yices, k-induction of depth 4, unbounded
+   * - ``tap``
+     - Acknowledges never outnumber accepted updates, and at most one
+       update is waiting for its acknowledge. mb_tap_bridge takes the
+       register bus only for a waiting update, at most once, with the
+       operation, address and write data held by mb_tap. Every
+       acknowledge follows exactly one bus cycle of its update, or is a
+       failure without one.
+     - mb_tap and mb_tap_bridge as built, joined as in mb_top
+     - ``abc pdr`` in multiclock mode, unbounded
 
 In ``seq_arb`` the stage walk is replaced by a free one that starts only
 unowned engines while its POST is active and not frozen, aborts only its
@@ -157,6 +166,25 @@ The simulation form runs two memories of 42-bit words against a chain
 model that inverts one echo bit of the second pass in a third of the
 loads.
 
+In ``tap`` the two clocks are free signals and SymbiYosys runs in
+multiclock mode, so the edges of ``tck`` and ``clk`` come in any order,
+may coincide, and either clock may stop. ``tms_i``, ``tdi_i``,
+``trst_n_i``, ``jtag_unlock_i``, the freeze, the APB start of mb_reg and
+the read data and error of the register bus are free in every step. The
+power-on reset is free after the first ``clk`` edge, and its release is
+synchronized on each side as in mb_top. A free freeze covers every
+freeze and internal reset that mb_rst_ctrl can give, and the internal
+reset reaches neither unit. The wrapper counts accepted updates (flips of
+the request toggle) and acknowledges modulo 4 from the power-on reset,
+and bus cycles since the last acknowledge. A failure after a bus cycle
+(a frozen bus cycle or a read error) is allowed. On copies of the RTL
+the proof failed for a bridge that takes the bus again after a read
+error and for a TAP that accepts an update while one is waiting.
+The simulation form drives whole scans of reads and writes, with some
+scans cut short, too long or with ``CLEAR``, and some random walks of
+TMS. Its clock ratio changes during the run, ``clk`` stops now and then,
+and test and power-on resets also fall while an update is waiting.
+
 In ``bira`` a fail word has at least one failing bit, and the available
 slots are held from the first accepted fail of a memory up to its end,
 as the analyzer's interface asks. Clears, ends, resets and the slots
@@ -170,8 +198,7 @@ Results
 -------
 
 These are the results of ``make formal`` on the current RTL, which takes
-about three and a half minutes in all on a machine shared with other
-jobs.
+about four minutes in all on a machine shared with other jobs.
 
 .. list-table::
    :header-rows: 1
@@ -207,6 +234,9 @@ jobs.
    * - ``bira``
      - Pass
      - 25 s
+   * - ``tap``
+     - Pass
+     - 34 s
 
 ``make formal-sim`` passes for every wrapper in about five seconds.
 The ``seq_arb`` and ``seq_walk`` simulations fail unless engines hung in
@@ -219,6 +249,10 @@ with seed 1).
 The ``bira`` simulation fails unless it saw repaired results of memories
 with the watched fail and unrepairable results (1,079 and 2,080 with
 seed 1).
+The ``tap`` simulation fails unless it saw at least 250 accepted
+updates, 150 ok answers, 90 failures at the copy edge, 9 failures after
+a bus cycle, and 5 test resets and 3 power-on resets with an update
+waiting (800, 494, 276, 27, 16 and 10 with seed 1).
 
 Limits
 ------
@@ -243,6 +277,12 @@ Limits
   The order logic and the slot rules do not depend on these widths, but
   the input stage that finds the lowest failing bits is only simulated
   at 64 and 72 bits.
+- The ``tap`` proof bounds how often an update is answered and how
+  many bus cycles it takes, not how long the answer takes. With a free
+  APB start the bridge may wait for the bus forever. The latency and the
+  bus slot are checked in simulation by the bound checker of the bridge
+  and the top-level JTAG tests, as are the rules that fail an access at
+  its copy edge.
 - The proofs work on clock cycles. That no retained flop sees an edge of
   ``rst_n`` follows from the internal reset being a ``clk`` flop with the
   power-on reset as its only asynchronous input, which the proof does not

@@ -73,6 +73,11 @@ Clocks and resets
    * - ``rst_ret_n``
      - Power-on reset, active low. It resets everything, including the
        retained state.
+   * - ``tck_i``
+     - JTAG test clock, up to 50 MHz. Only the TAP runs on it (see *JTAG
+       access*).
+   * - ``trst_n_i``
+     - JTAG test reset, active low. It resets the TAP alone.
 
 A power-on reset (``rst_ret_n`` low) resets every flop of the block
 asynchronously. Its release is synchronized in each clock domain.
@@ -384,6 +389,19 @@ lost. ``N = NDOM * NCHAIN``.
      - out
      - 1
      - Interrupt, level
+   * - ``tck_i``, ``trst_n_i``, ``tms_i``, ``tdi_i``
+     - in
+     - 1
+     - JTAG test port (see *JTAG access*)
+   * - ``tdo_o``, ``tdo_en_o``
+     - out
+     - 1
+     - JTAG test data out and its enable, from ``tck_i`` flops on the
+       falling edge
+   * - ``jtag_unlock_i``
+     - in
+     - 1
+     - High permits JTAG register accesses, asynchronous
 
 Records and codes
 -----------------
@@ -500,6 +518,13 @@ fixed as follows. Each unit section gives the details.
   so a rail evaluated after it uses the new value.
 * A stop key and the last record of a POST in the same cycle: the POST
   completes and the stop has no effect on it.
+* A JTAG access and an APB access. They never share a cycle of the
+  register bus. APB keeps its timing, and a JTAG access takes the next
+  bus cycle that APB does not use, so writes to one register take effect
+  in bus order (see *Crossing and register access* in the JTAG section).
+* Keyed starts from APB and from JTAG. A start from one port while a
+  software run or self-check that the other port started is active is
+  refused with BUSY. A stop key from either port stops every run.
 * A software write to the repair solution file (``STATE``, ``ROWS*``,
   ``COLS*`` of window 10) while a repair flow or a chain load runs. The
   write is ignored and sets ``STATUS.WR_REFUSED`` of window 10.
@@ -523,3 +548,5 @@ fixed as follows. Each unit section gives the details.
 .. include:: regs_rts.rst
 
 .. include:: regs_rep.rst
+
+.. include:: regs_jtag.rst

@@ -58,7 +58,9 @@ A unit takes a write at the clock edge that ends the ``rb_wr`` cycle, so
 the written value is visible to a read that starts in the next APB
 transfer. A unit registers its read data at the edge that ends the
 ``rb_rd`` cycle; mb_reg selects it by the window of the read. Reads have no
-side effects. An offset a unit does not implement reads as zero without
+side effects. A JTAG access drives the bus in a cycle without an APB access
+(see *JTAG crossing*), so a unit can see strobes in two consecutive
+cycles. An offset a unit does not implement reads as zero without
 an error and ignores writes.
 
 Engine handshake
@@ -204,10 +206,11 @@ toggle) while no clock failure is present. ``mb_top`` drives
 Clock domains and resets
 ------------------------
 
-The large build has six clock domains: ``clk``, ``clk_ref`` and one per
-monitored clock ``mclk_i[k]`` (two in the small build). The monitored
-clocks clock only their own Gray counters in mb_clk_cnt, and ``clk_ref``
-clocks only the core of mb_clk. Every other flop is on ``clk``. No path
+The large build has seven clock domains: ``clk``, ``clk_ref``, ``tck_i``
+and one per monitored clock ``mclk_i[k]`` (two in the small build). The
+monitored clocks clock only their own Gray counters in mb_clk_cnt,
+``clk_ref`` clocks only the core of mb_clk, and ``tck_i`` clocks only
+mb_tap. Every other flop is on ``clk``. No path
 between the domains is timed, so each crossing relies on one of the
 methods below.
 
@@ -312,12 +315,46 @@ samples it. The last column gives the reason it cannot change then.
      - Pin, the system's clock multiplexer
      - Flop at the pin
      - Single bit
+   * - ``jtag_req_tgl`` (mb_tap)
+     - ``clk``, mb_tap_bridge
+     - mb_sync2, cleared by ``rst_ret_clk_n``
+     - Single bit
+   * - ``jtag_op``, ``jtag_addr``, ``jtag_wdata``, 48 bits
+     - ``tck_i`` to ``clk``, mb_tap_bridge
+     - Held with the request toggle, read at the copy edge
+     - The TAP loads them only at an accepted update, in the edge that
+       flips the toggle, and accepts no update while an access is pending.
+       The bridge reads them in the cycle after the toggle has passed two
+       ``clk`` flops, and the TAP cannot load again before the
+       acknowledge has passed two ``tck_i`` flops
+   * - ``trst_n_i`` pin, ``jtag_unlock_i`` pin
+     - ``clk``, mb_tap_bridge
+     - mb_sync2 each, cleared by ``rst_ret_clk_n``
+     - Single bits, levels
+   * - ``jtag_ack_tgl`` (mb_tap_bridge)
+     - ``tck_i``, mb_tap
+     - mb_sync2
+     - Single bit
+   * - ``jtag_fail``, ``jtag_rdata``, 33 bits
+     - ``clk`` to ``tck_i``, mb_tap
+     - Held with the acknowledge toggle, read at Capture-DR
+     - The bridge loads them only in the edge that flips the acknowledge,
+       and only for a pending request. Capture-DR reads them only when the
+       synchronized acknowledge equals the request, so no load can follow
+       before the next accepted update
+   * - ``rst_ret_n`` pin
+     - ``tck_i``
+     - Reset synchronizer in mb_tap
+     - Reset
 
 The handshake data must reach the destination within two of its cycles,
-and the Gray count with less skew than 5 ns. Neither is constrained,
-because the clock groups cut every path between the domains. Both buses
-are local to mb_clk and a few cells long, but no report of synthesis or
-layout checks them.
+and the Gray count with less skew than 5 ns. The JTAG held fields must
+reach the bridge within two ``clk`` cycles, and the acknowledge fields
+mb_tap within two ``tck_i`` cycles. None of these is constrained,
+because the clock groups cut every path between the domains. The buses of
+mb_clk are local to it and a few cells long. The JTAG fields run between
+mb_tap and mb_reg, which the layout places apart. No report of synthesis
+or layout checks either.
 
 Asynchronous sets and clears
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -517,3 +554,206 @@ hold input of those collars from the cycle before ``load_i`` until
 ``upd_hold_o`` into the hold input of every collar. The collar registers
 its ready, so ``upd_hold_o`` leads the window of ``fn_ready_o`` by one
 cycle.
+
+JTAG crossing
+-------------
+
+mb_tap runs on ``tck_i`` and meets the ``clk`` side through the signals
+below, and through no others. The ``clk`` side synchronizes
+``jtag_req_tgl``, ``trst_n_i`` and ``jtag_unlock_i`` with ``mb_sync2``,
+and mb_tap synchronizes ``jtag_ack_tgl`` the same way. An access is
+pending on the ``tck_i`` side while ``jtag_req_tgl`` differs from the
+synchronized ``jtag_ack_tgl``. ``jtag_fail`` and ``jtag_rdata`` are read
+by Capture-DR only when nothing is pending, so they are stable then.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Signal
+     - From
+     - Width
+     - Meaning
+   * - ``jtag_req_tgl``
+     - tck
+     - 1
+     - Request toggle, flips at an accepted update. Reset by the power-on
+       reset only
+   * - ``jtag_op``
+     - tck
+     - 2
+     - Held ``OP`` of the accepted update (1 read, 2 write). Changes only
+       at an accepted update, reset by the power-on reset only
+   * - ``jtag_addr``
+     - tck
+     - 14
+     - Held word address, the APB byte address bits [15:2]. Same rules
+   * - ``jtag_wdata``
+     - tck
+     - 32
+     - Held write data. Same rules
+   * - ``jtag_ack_tgl``
+     - clk
+     - 1
+     - Acknowledge toggle. A ``clk`` flop reset by the power-on reset only
+   * - ``jtag_fail``
+     - clk
+     - 1
+     - The acknowledged access failed. Changes only with the acknowledge
+   * - ``jtag_rdata``
+     - clk
+     - 32
+     - Read data of the acknowledged access, zero unless it was a read
+       that ended ok. Changes only with the acknowledge
+
+mb_tap takes ``rst_ret_n`` unsynchronized and releases it into ``tck_i``
+through ``mb_rst_sync``. Its IDCODE comes from the ``JTAG_IDCODE``
+parameter of ``mb_top``. The ports of mb_tap are the JTAG pins, that raw
+reset, and the signals above with ``_o`` and ``_i`` suffixes.
+
+TAP implementation
+~~~~~~~~~~~~~~~~~~
+
+The controller state is held in four flops with the encoding of the
+example controller in IEEE 1149.1, so a waveform reads the same as the
+standard's state diagram. The unit testbench compares against these
+codes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 30 12
+
+   * - State
+     - Code
+     - State
+     - Code
+   * - Test-Logic-Reset
+     - ``0xF``
+     - Run-Test/Idle
+     - ``0xC``
+   * - Select-DR-Scan
+     - ``0x7``
+     - Select-IR-Scan
+     - ``0x4``
+   * - Capture-DR
+     - ``0x6``
+     - Capture-IR
+     - ``0xE``
+   * - Shift-DR
+     - ``0x2``
+     - Shift-IR
+     - ``0xA``
+   * - Exit1-DR
+     - ``0x1``
+     - Exit1-IR
+     - ``0x9``
+   * - Pause-DR
+     - ``0x3``
+     - Pause-IR
+     - ``0xB``
+   * - Exit2-DR
+     - ``0x0``
+     - Exit2-IR
+     - ``0x8``
+   * - Update-DR
+     - ``0x5``
+     - Update-IR
+     - ``0xD``
+
+The instruction takes IDCODE at the edge that enters Test-Logic-Reset, so
+it already reads IDCODE in that state. One 49-bit shift register serves
+every instruction. ``tdi_i`` enters it at bit 48 under ACCESS, at bit 31
+under IDCODE and at bit 0 under BYPASS, and ``tdo_o`` always comes from
+bit 0. Outside Shift-IR and Shift-DR ``tdo_o`` is low.
+
+The shift count is 6 bits wide. Capture-DR clears it and every rising
+edge in Shift-DR increments it, whatever the instruction, up to 63, where
+it stops. A scan of 113 bits would otherwise wrap to 49 and be accepted.
+
+The flops take their resets as follows. The power-on reset is
+``rst_ret_n`` released through ``mb_rst_sync`` on ``tck_i``. The TAP reset
+is that synchronized reset ANDed with ``trst_n_i``, which is not
+synchronized at either edge, as the standard expects.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Flops
+     - Reset
+   * - Controller state, instruction, instruction and data shift
+       registers, shift count, bad-scan flag, sticky busy, ``tdo_o`` and
+       ``tdo_en_o`` (falling edge)
+     - TAP reset
+   * - Request toggle, held ``OP``, ``ADDR`` and ``DATA``, the two
+       synchronizer flops of ``jtag_ack_tgl_i``
+     - Power-on reset
+   * - The two stages of ``mb_rst_sync``
+     - ``rst_ret_n`` directly
+
+The held fields load with an enable decoded from TAP-reset flops, so a
+``trst_n_i`` edge close to the update edge can leave them partly loaded.
+The request toggle therefore does not flip at the update edge. A commit
+flop on the TAP reset is set there, and the toggle flips at the next
+rising edge. A ``trst_n_i`` that falls before that edge clears the commit
+flop, the update is cancelled, and the clk side never sees fields that
+may be torn. The TAP counts the commit cycle as pending.
+
+Bridge on the clk side
+~~~~~~~~~~~~~~~~~~~~~~
+
+The ``clk`` end of the crossing is mb_tap_bridge, which mb_reg
+instantiates as ``u_bridge`` next to its APB slave. It holds one access at
+a time and steps through five states:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - State
+     - Cycle
+   * - Idle
+     - Waits until the synchronized request toggle differs from the
+       acknowledge toggle
+   * - Copy
+     - The cycle that ends at the copy edge. The failure rules of the copy
+       edge are decided from the synchronizers, the freeze and the TAP's
+       held fields, which are stable by then. A failure acknowledges here.
+       Otherwise ``OP``, ``ADDR`` and ``DATA`` are copied
+   * - Request
+     - Asks mb_reg for the bus. mb_reg loads its bus flops from the bridge
+       at the end of this cycle unless an APB transfer starts in it. In
+       that case the request stays one more cycle, in which APB cannot
+       start
+   * - Bus
+     - The bus cycle. A write acknowledges at its end, failed when the
+       freeze is high. A read notes the freeze
+   * - Return
+     - Reads only. The read data and read error of the selected unit
+       arrive and the read acknowledges at the end of the cycle
+
+The freeze covers the whole internal warm reset, because mb_rst_ctrl
+raises it two cycles before ``rst_clk_n`` falls and drops it one cycle
+after ``rst_clk_n`` rises. The bridge therefore tests the freeze alone for
+"the block is in a warm reset", and never reads ``rst_clk_n`` as data.
+
+Every flop of the bridge is reset by ``rst_ret_clk_n`` only: the three
+synchronizers (request toggle, ``trst_n_i``, ``jtag_unlock_i``, all reset
+low), the state, the copied fields, the freeze noted in a read's bus
+cycle, and the acknowledge toggle with ``jtag_fail`` and ``jtag_rdata``. So
+the bridge answers every request through a warm reset. The acknowledge
+flops are loaded only in the cycle that toggles the acknowledge.
+
+mb_reg marks a bus cycle driven by the bridge with ``rb_jtag_q`` and
+keeps a read-return select of its own (``jtag_rd_sel_q``) next to the APB
+one, both reset by ``rst_clk_n``. The key pulses to mb_seq carry
+``key_port`` (0 APB, 1 JTAG), which is ``rb_jtag_q`` of the key's bus
+cycle. The access fault event and the PPROT and PSTRB checks remain on
+the APB path alone.
+
+The owner port sits in mb_seq_arb. ``sw_port_o`` is loaded with every
+granted software run or self-check and feeds ``STATUS.SW_PORT``.
+``post_port_o`` is loaded with every POST grant (0 strap, 1 APB key, 2
+JTAG key) and is read by the result bank with ``post_begin`` one cycle
+later. Both are reset by ``rst_clk_n``. The bank keeps ``RUN.PORT`` and
+``PREV_RUN.PORT`` in retained flops like ``RUN.NUMBER``.

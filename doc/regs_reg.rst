@@ -210,6 +210,12 @@ bank from ``0x100`` up is reset by the power-on reset only, or cleared by
      - [22:20]
      - RO
      - 0
+   * -
+     -
+     - ``PORT``
+     - [25:24]
+     - RO
+     - 0
    * - ``0x104``
      - ``BANK_CLR``
      - ``KEY``
@@ -244,6 +250,12 @@ bank from ``0x100`` up is reset by the power-on reset only, or cleared by
      - ``PREV_RUN``
      - ``NUMBER``
      - [15:0]
+     - RO
+     - 0
+   * -
+     -
+     - ``PORT``
+     - [25:24]
      - RO
      - 0
    * - ``0x160`` + 4 *s*
@@ -305,7 +317,8 @@ compare self-check with fault insertion set to the written ``FAULT_INS``,
 and any other value stops it.
 
 The request or stop leaves mb_reg as a one-cycle pulse in the cycle after
-the access cycle. Whether a request is granted or refused is decided by
+the access cycle (for JTAG, after the bus cycle), with the port it came
+from. Whether a request is granted or refused is decided by
 mb_seq and shows in ``STATUS``. An unprivileged or partial write never gets
 this far, so no test starts without a privileged key write.
 
@@ -368,6 +381,11 @@ STATUS and interrupt
      - ``CLK_DEGRADED``
      - RO
      - Degraded-clock flag
+   * - 20
+     - ``SW_PORT``
+     - RO
+     - Port of the latest granted software run or self-check: 0 APB,
+       1 JTAG
 
 Writing one to an event bit clears it. If the bit's event arrives in the
 same cycle as the clear, the bit stays set. The level bits show the
@@ -441,10 +459,12 @@ recorded, which is ``RUN.CUR_STAGE`` at the abort. Every abort overwrites
 The bank follows the power-on test as mb_seq reports it:
 
 #. At the start of a power-on test, ``PREV_RUN`` and ``PREV_STAGE0`` to
-   ``PREV_STAGE4`` take ``RUN.NUMBER`` and ``STAGE0`` to ``STAGE4``. Then
-   ``RUN.NUMBER`` is incremented (wrapping at 16 bits), every stage record
-   becomes NOT RUN (all zero), ``PEND.VALID`` is cleared and
-   ``RUN.ACTIVE`` is set.
+   ``PREV_STAGE4`` take ``RUN.NUMBER``, ``RUN.PORT`` and ``STAGE0`` to
+   ``STAGE4``. Then ``RUN.NUMBER`` is incremented (wrapping at 16 bits),
+   ``RUN.PORT`` takes the port that started the test (0 the strap at
+   reset release, 1 an APB key, 2 a JTAG key), every stage record becomes
+   NOT RUN (all zero), ``PEND.VALID`` is cleared and ``RUN.ACTIVE`` is
+   set.
 #. Each stage writes its own record once, in stage order. Writing the IMG
    record clears ``PEND.VALID``.
 #. While ``RUN.ACTIVE`` is set, ``RUN.CUR_STAGE`` follows the lowest stage
@@ -518,6 +538,7 @@ Clearing the bank
 ~~~~~~~~~~~~~~~~~
 
 A privileged write of ``0xA`` to ``BANK_CLR.KEY`` sets ``RUN.NUMBER``,
+``RUN.PORT``, ``PREV_RUN.PORT``,
 ``FIRST``, ``ABORT``, ``PEND``, every stage record and the ``PREV``
 registers to zero. ``RUN.ACTIVE`` and ``RUN.CUR_STAGE`` are kept, so a
 test in progress goes on recording into the cleared bank and is still

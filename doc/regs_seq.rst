@@ -428,6 +428,13 @@ in the cycle after the request. Requests are served in this priority:
      - Scheduler enabled, no POST active, engine free
      - Waits, or ends with the hang if the engine is hung
 
+Every keyed request carries its port, APB or JTAG. While a software run
+or a self-check is active, every keyed request from the other port is
+refused, whatever its target (scheduler enable included), so software
+runs have one owner port at a time. The port of each granted software
+run or self-check is kept for ``STATUS.SW_PORT``, and the port of each
+POST goes to ``RUN.PORT`` in the result bank.
+
 Every software request, and every keyed POST, is also refused until the
 strap has been sampled after a reset, and no slice is granted before
 then. A request that arrives while the freeze is high is dropped without

@@ -67,6 +67,17 @@ Testbench
      - Isolation acknowledge after a programmed delay, or never, or late:
        a set delay after every request, withdrawn or not. Checks that
        isolation ends only after a domain reset once the domain was clamped
+   * - ``mb_jtag_bfm``
+     - JTAG debugger with its own ``tck``, whose period and phase against
+       ``clk`` are set at run time. It is a class (``mb_jtag_pkg``), and
+       its pins and background processes are in the interface
+       ``mb_jtag_if``. It drives ``trst_n_i``, TMS sequences, IR and DR
+       scans of any length with detours through the pause states, and
+       ``tck`` stops low or high for a set time. It samples
+       ``tdo_o`` at the rising edge, follows the TAP state, and checks
+       that ``tdo_en_o`` is high exactly in the shift states and that
+       neither output moves while ``tck`` is high. It also drives
+       ``jtag_unlock_i``
    * - ``mb_cut_domain``
      - Reference circuit per domain (``+define+MB_TB_PLAIN_CHAINS``
        replaces it with plain shift chains)
@@ -1339,6 +1350,156 @@ and from software's reads: the empty load, the analysis March, the load of
 the solutions, the rerun, the retry's first load, a spare failed, a chain
 fault and a repair-load run, and each of the four states read from
 ``STATE``.
+
+JTAG access
+~~~~~~~~~~~
+
+The model ``mb_tlm_jtag`` holds the TAP's table and the tck side of the
+access register: the held fields, the pending access, the sticky busy,
+the bad-scan flag and the last result. It gives the captured ``STATUS``,
+``ADDR`` and ``DATA`` of every scan and the outcome of every update. The
+clk side is given as cycle counts from the ``tck`` edge that flips the
+request toggle, one ``tck`` edge after the update edge, where cycle *c*
+ends at the *c*-th rising edge of ``clk`` after it. The copy edge is edge
+4, and it sees the ``jtag_unlock_i`` and ``trst_n_i`` levels from before
+edge 2, so a level that changes in cycle *c* is seen by the access when
+*c* is 2 or less. The bus cycle is cycle 6, or cycle 7 when cycle 6 is
+the first access cycle of an APB transfer. A warm reset whose ``rst_n``
+falls in cycle *c* freezes cycle *c* + 3 on, and the access fails when
+the freeze covers its copy edge or its bus cycle. After a long warm
+reset whose ``rst_n`` rises in cycle *c*, the freeze covers cycles up to
+*c* + 3. A capture earlier than 5 ``clk`` plus 3 ``tck`` periods after
+the update finds the access pending, and one later than 8 ``clk`` plus 4
+``tck`` periods finds it done. Every test captures the result of an
+access at the first ``tck`` edge past that bound.
+
+A JTAG write of window 0 has the same effect on ``mb_tlm`` as the APB
+write: a POST key sets the port of the next POST, and a bank clear clears
+the bank. ``RUN.PORT`` and ``PREV_RUN.PORT`` follow each POST, the strap
+giving 0, APB 1 and JTAG 2, and the bank checks of every test compare
+them. The run arbiter's model refuses every keyed start from one port
+while a software run or self-check of the other is active, and keeps the
+port of the latest grant for ``STATUS.SW_PORT``.
+
+Tests that time an access against ``clk`` run ``tck`` at a quarter of
+``clk`` with its rising edge a quarter period after a rising edge of
+``clk``, so each update falls in a known cycle. The others run ``tck``
+free. Every test runs in both builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Test
+     - Covers
+     - Answers
+   * - ``jtag_tap``
+     - Every transition of the state table, each from a state reached by
+       the shortest TMS path, then a walk through Capture-IR to Shift-IR
+       that must raise ``tdo_en_o`` on arrival and shift out ``00001``.
+       IDCODE after ``trst_n_i`` and after five TMS-high clocks from BYPASS
+       and from Shift-DR of ACCESS, BYPASS as a one-stage delay for its own
+       and three unused opcodes, IDCODE and BYPASS while locked
+     - JTAG access: TAP controller and instructions
+   * - ``jtag_clocks``
+     - Writes and reads of a stored register, ``ID``, ``IRQ_EN``, an
+       unused offset, an unmapped window, a signature register before the
+       LBIST is done, with ``tck`` at 50, 10 and 1 MHz against ``clk`` at
+       96 MHz, and at 50 and 10 MHz with ``clk`` on the 16 MHz oscillator.
+       A capture three ``tck`` cycles after an update at 50 MHz is busy.
+       Checks that ``tck`` ran at its set rate
+     - JTAG access: ACCESS data register, Crossing and register access
+   * - ``jtag_lock``
+     - Locked writes, reads and keys fail and change nothing. The unlock
+       rises and falls in cycles 1 to 5 after the request toggle of a write, and
+       the register shows whether the write was done
+     - JTAG access: Crossing and register access
+   * - ``jtag_reset_sweep``
+     - ``rst_n`` falls in cycles 1 to 6 after the request toggle of a
+       write to ``ROWS0`` of window 10, and in cycles 2 to 4 after a bank
+       clear. ``trst_n_i`` falls in cycles 1 to 4 after a write to
+       ``IRQ_EN`` and in cycle 2 after one to ``ROWS0``. A request made and
+       answered inside a warm reset. Each write is done whole with ok or
+       not at all with failed, as the model says. A ``trst_n_i`` pulse
+       between the update edge and the toggle edge of a write to
+       ``IRQ_EN`` and to ``ROWS0`` cancels it: the register keeps its
+       value, no acknowledge comes, and the next capture gives ok with the
+       data of the read before it. Pulses in cycles 1 to 3 after the
+       toggle edge follow the copy-edge rule. Every write is repeated
+       after the pulse
+     - JT1; JTAG access: Resets
+   * - ``jtag_clk_stopped``
+     - With ``clk`` stopped: a write, a second write that sets the sticky
+       busy and changes no held field, a third that is dropped. Once
+       ``clk`` runs the first write is done and the others are not, busy
+       stays until ``CLEAR``, and ``CLEAR`` with a write op does nothing
+       else. A no-operation update while pending, a bad scan with the
+       sticky busy and one while pending, ``trst_n_i`` clearing the sticky
+       busy but not the pending access, and IDCODE and BYPASS with ``clk``
+       stopped
+     - JT2; JTAG access: ACCESS data register
+   * - ``jtag_bad_scan``
+     - Scans of 48, 50, 1, 0 and 97 bits and a five-TMS recovery out of a
+       scan carrying a stop key: nothing is performed and the next capture
+       fails, the one after gives the last result again. A full scan
+       through Pause-DR is accepted, op 3 does nothing, and ``trst_n_i``
+       clears the bad-scan flag
+     - JT3; JTAG access: ACCESS data register
+   * - ``jtag_order``
+     - An APB write posted after each of cycles 0 to 7 from the request
+       toggle of a JTAG write or read of the same register. The final value, and the
+       value the JTAG read returns, follow the bus order the model gives,
+       including the bus cycle moved past an APB access cycle
+     - JTAG access: Crossing and register access; Interface
+       specification, Simultaneous events
+   * - ``jtag_reset_traffic``
+     - APB traffic with a JTAG scan cut by ``trst_n_i`` and followed by an
+       access from the first ``tck`` edge after it. ``rst_n`` rising in the
+       cycle before and the cycle of a request toggle, the copy landing in the
+       first cycle without the freeze or in the freeze, with APB held
+       across the reset. A power-on reset in a scan, and an access from
+       the third ``tck`` edge after it
+     - JTAG access: Resets
+   * - ``jtag_tck_stop``
+     - ``tck`` stopped low and high in Shift-DR, high in Pause-DR, low and
+       high while an access crosses, and a change of period and phase
+       between scans
+     - JTAG access: Ports, Crossing and register access
+   * - ``jtag_targets``
+     - From JTAG: a POST with every stage disabled (its bank and
+       ``RUN.PORT`` read over JTAG), the self-check, a logic run ending at
+       its configuration check, a two-element March on one memory, a
+       repair load, a two-word image, the scheduler on and off (ignored in
+       the small build) and a bank clear, each result read over JTAG
+     - JTAG access: Software ownership; Run keys
+   * - ``jtag_owner``
+     - An APB image run refuses JTAG starts of every target and the
+       self-check with BUSY, a JTAG stop ends it. The reverse from JTAG,
+       with an APB stop. The same port starts a self-check beside its own
+       run. The refusal bits cleared by W1C from the refusing port.
+       ``STATUS.SW_PORT`` after each grant, and ``RUN.PORT`` and
+       ``PREV_RUN.PORT`` of POSTs from APB, JTAG and the strap, and after
+       a bank clear
+     - JT4; JTAG access: Software ownership
+   * - ``jtag_apb_random``
+     - APB and JTAG masters at once, each reading and writing the
+       read-write and write-one-to-clear registers of every mapped window
+       (the keys left out), with unprivileged APB writes setting the access
+       events. A bus monitor applies each access in its bus cycle, APB from
+       the pins and JTAG from its request toggle, and every read is compared
+       with the copy. ``tck`` runs at two or three ``clk`` periods at a
+       fixed phase, where APB may reach the JTAG register in the
+       neighbouring cycle, or free at about 43 MHz, where APB keeps off the
+       register that JTAG has in flight. The figures count JTAG bus cycles
+       next to APB ones by window, register and kind
+     - JTAG access: Crossing and register access; Interface
+   * - ``jtag_apb_sweep``
+     - One register of each window and of each table (LBIST records, seed,
+       golden and X-mask tables, March microcode, the repair solution file,
+       clock-monitor registers): an APB write with a JTAG read and a JTAG
+       write with an APB read of it, with the APB access cycle from three
+       before to three after the JTAG bus cycle, then the read-back
+     - JTAG access: Crossing and register access
 
 Cover points
 ------------

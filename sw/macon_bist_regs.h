@@ -138,6 +138,15 @@
 #define MB_TGT_SCHED                    0x4u
 #define MB_TGT_REPLOAD                  0x5u
 
+// Ports of keyed requests, STATUS.SW_PORT
+#define MB_PORT_APB                     0u
+#define MB_PORT_JTAG                    1u
+
+// Starter of a power-on test, RUN.PORT and PREV_RUN.PORT
+#define MB_RUN_PORT_STRAP               0u
+#define MB_RUN_PORT_APB                 1u
+#define MB_RUN_PORT_JTAG                2u
+
 // Engines of the run arbiter
 #define MB_NUM_ENG                      5u
 #define MB_ENG_SUP                      0u
@@ -291,7 +300,9 @@
 #define MB_REG_STATUS_SCHED_ON_MASK     0x00040000u
 #define MB_REG_STATUS_CLK_DEGRADED_SHIFT 19u
 #define MB_REG_STATUS_CLK_DEGRADED_MASK 0x00080000u
-#define MB_REG_STATUS_LEVELS_MASK       0x000F0000u
+#define MB_REG_STATUS_SW_PORT_SHIFT     20u
+#define MB_REG_STATUS_SW_PORT_MASK      0x00100000u
+#define MB_REG_STATUS_LEVELS_MASK       0x001F0000u
 
 // IRQ_EN, one bit per STATUS event
 #define MB_REG_IRQ_EN_OFFSET            0x010u
@@ -307,6 +318,8 @@
 #define MB_REG_RUN_ACTIVE_MASK          0x00010000u
 #define MB_REG_RUN_CUR_STAGE_SHIFT      20u
 #define MB_REG_RUN_CUR_STAGE_MASK       0x00700000u
+#define MB_REG_RUN_PORT_SHIFT           24u
+#define MB_REG_RUN_PORT_MASK            0x03000000u
 
 // BANK_CLR
 #define MB_REG_BANK_CLR_OFFSET          0x104u
@@ -349,6 +362,8 @@
 #define MB_REG_PREV_RUN_OFFSET          0x140u
 #define MB_REG_PREV_RUN_NUMBER_SHIFT    0u
 #define MB_REG_PREV_RUN_NUMBER_MASK     0x0000FFFFu
+#define MB_REG_PREV_RUN_PORT_SHIFT      24u
+#define MB_REG_PREV_RUN_PORT_MASK       0x03000000u
 #define MB_REG_PREV_STAGE_OFFSET(s)     (0x160u + 4u * (s))
 
 // WINDOW 1, MB_SEQ
@@ -1080,5 +1095,41 @@
 #define MB_REP_COLS_BIT1_MASK           0x00007F00u
 #define MB_REP_COLS_COL1_EN_SHIFT       15u
 #define MB_REP_COLS_COL1_EN_MASK        0x00008000u
+
+// JTAG ACCESS
+
+// Instruction register, 5 bits
+#define MB_JTAG_IR_WIDTH                5u
+#define MB_JTAG_IR_CAPTURE              0x01u
+#define MB_JTAG_INS_IDCODE              0x01u
+#define MB_JTAG_INS_ACCESS              0x11u
+#define MB_JTAG_INS_BYPASS              0x1Fu
+#define MB_JTAG_IDCODE_RESET            0x14D42001u
+
+// ACCESS data register, 49 bits
+#define MB_JTAG_ACCESS_WIDTH            49u
+#define MB_JTAG_ACCESS_OP_SHIFT         0u
+#define MB_JTAG_ACCESS_OP_MASK          0x0000000000003ull
+#define MB_JTAG_ACCESS_STATUS_SHIFT     0u
+#define MB_JTAG_ACCESS_STATUS_MASK      0x0000000000003ull
+#define MB_JTAG_ACCESS_ADDR_SHIFT       2u
+#define MB_JTAG_ACCESS_ADDR_MASK        0x000000000FFFCull
+#define MB_JTAG_ACCESS_DATA_SHIFT       16u
+#define MB_JTAG_ACCESS_DATA_MASK        0x0FFFFFFFF0000ull
+#define MB_JTAG_ACCESS_CLEAR_SHIFT      48u
+#define MB_JTAG_ACCESS_CLEAR_MASK       0x1000000000000ull
+
+// OP, shifted in
+#define MB_JTAG_OP_NOP                  0u
+#define MB_JTAG_OP_READ                 1u
+#define MB_JTAG_OP_WRITE                2u
+
+// STATUS, captured
+#define MB_JTAG_STATUS_OK               0u
+#define MB_JTAG_STATUS_FAILED           2u
+#define MB_JTAG_STATUS_BUSY             3u
+
+// ADDR is the word address, the APB byte address bits [15:2]
+#define MB_JTAG_ACCESS_ADDR(byte_addr)  ((unsigned long long)((byte_addr) >> 2) << MB_JTAG_ACCESS_ADDR_SHIFT)
 
 #endif
