@@ -2,6 +2,7 @@
 `include "test_jtag_cross.svh"
 `include "test_jtag_runs.svh"
 `include "test_jtag_random.svh"
+`include "test_jtag_rules.svh"
 
 // TEST SELECTION
 task automatic run_test_jtag(input string name, output bit found);
@@ -20,5 +21,12 @@ task automatic run_test_jtag(input string name, output bit found);
     `TB_TEST(jtag_owner)
     `TB_TEST(jtag_apb_random)
     `TB_TEST(jtag_apb_sweep)
+    `TB_TEST(jtag_opcodes)
+    `TB_TEST(jtag_scan_rules)
+    `TB_TEST(jtag_unmapped)
+    `TB_TEST(jtag_warm_flags)
+    `TB_TEST(jtag_por_release)
+    `TB_TEST(jtag_key_port)
+    `TB_TEST(jtag_frozen_key)
   join
 endtask

@@ -1,0 +1,660 @@
+// TDO OUTSIDE THE SHIFT STATES
+// The state is taken at each falling edge of tck and tdo_o at the next
+// rising edge, where the debugger samples it.
+bit jt_tdo_watch;
+int unsigned jt_tdo_samples;
+int unsigned jt_tdo_errors;
+
+task automatic jt_tdo_monitor();
+  mb_tlm_pkg::tap_state_t held;
+  bit valid;
+  valid = 1'b0;
+  while (jt_tdo_watch) begin
+    @(negedge tck);
+    held  = jtag.state;
+    valid = (trst_n === 1'b1);
+    @(posedge tck);
+    if (!valid || trst_n !== 1'b1 || mb_tlm_pkg::tap_shifting(held)) continue;
+    jt_tdo_samples++;
+    if (tdo !== 1'b0) begin
+      if (jt_tdo_errors < 4) fail($sformatf("tdo_o is %b in %s", tdo, held.name()));
+      jt_tdo_errors++;
+    end
+  end
+endtask
+
+// jt_long_ir(value, length, captured): an IR scan of any length, back to Run-Test/Idle
+task automatic jt_long_ir(input logic [15:0] value, input int length, output logic [15:0] captured);
+  logic out;
+  captured = '0;
+  jtag.go(mb_tlm_pkg::TAP_SHIFT_IR);
+  for (int i = 0; i < length; i++) begin
+    jtag.tick(i == length - 1, value[i], out);
+    captured[i] = out;
+  end
+  jtag.tick(1'b1, 1'b0, out);
+  jtag.tick(1'b0, 1'b0, out);
+endtask
+
+// INSTRUCTIONS AND REGISTER LENGTHS
+task automatic test_jtag_opcodes();
+  logic [127:0] pattern;
+  logic [127:0] captured;
+  logic [15:0] ir_captured;
+  logic [48:0] expected;
+  logic [4:0] unused;
+  mb_tlm_pkg::jtag_update_t outcome;
+
+  jt_begin(50.0);
+  jt_tdo_watch = 1'b1;
+  fork
+    jt_tdo_monitor();
+  join_none
+
+  // ten IR shifts: the capture, then the first five bits shifted in
+  jt_long_ir({6'd0, mb_tlm_pkg::JTAG_IR_BYPASS, 5'h0A}, 10, ir_captured);
+  check_eq("IR capture of a 10-bit scan", 32'(ir_captured[4:0]), 32'(mb_tlm_pkg::JTAG_IR_CAPTURE));
+  check_eq("IR length", 32'(ir_captured[9:5]), 32'h0A);
+  check(jtag.ir === mb_tlm_pkg::JTAG_IR_BYPASS, "debugger does not expect BYPASS");
+  pattern = {$urandom, $urandom, $urandom, $urandom};
+  jtag.scan_dr(pattern, 12, captured);
+  check_eq("BYPASS after a 10-bit IR scan", 32'(captured[11:0]), 32'({pattern[10:0], 1'b0}));
+
+  // every opcode, its data register told by the delay of tdi to tdo
+  for (int op = 0; op < 32; op++) begin
+    string what;
+    what = $sformatf("opcode 0x%02h", op);
+    pattern = {$urandom, $urandom, $urandom, $urandom};
+    jtag.scan_ir(5'(op), captured[4:0]);
+    check_eq({what, ": IR capture"}, 32'(captured[4:0]), 32'(mb_tlm_pkg::JTAG_IR_CAPTURE));
+    if (5'(op) == mb_tlm_pkg::JTAG_IR_IDCODE) begin
+      jtag.scan_dr(pattern, 64, captured);
+      check_eq({what, ": IDCODE"}, captured[31:0], jt_model.idcode);
+      check_eq({what, ": 32-bit register"}, captured[63:32], pattern[31:0]);
+    end else if (5'(op) == mb_tlm_pkg::JTAG_IR_ACCESS) begin
+      // an over-long scan, so the update is a bad scan
+      expected = jt_model.capture();
+      jtag.scan_dr(pattern, 60, captured);
+      jt_compare({what, ": ACCESS capture"}, captured[48:0], expected);
+      check_eq({what, ": 49-bit register"}, 32'(captured[59:49]), 32'(pattern[10:0]));
+      outcome = jt_model.update(pattern[59:11], 60);
+      jt_scan({what, ": after the 60-bit scan"}, mb_tlm_pkg::jtag_word(mb_tlm_pkg::JTAG_OP_NOP, 16'h0,
+                                                                      32'h0),
+              mb_tlm_pkg::JTAG_ACCESS_LEN, outcome);
+    end else begin
+      jtag.scan_dr(pattern, 40, captured);
+      check_eq({what, ": BYPASS capture"}, 32'(captured[0]), 32'd0);
+      check_eq({what, ": 1-bit register"}, captured[39:8], pattern[38:7]);
+      check_eq({what, ": 1-bit register, low bits"}, 32'(captured[7:1]), 32'(pattern[6:0]));
+    end
+  end
+
+  // five TMS-high clocks from each state, with BYPASS loaded before
+  for (int s = 0; s < mb_tlm_pkg::TAP_NSTATE; s++) begin
+    mb_tlm_pkg::tap_state_t from;
+    from = mb_tlm_pkg::tap_state_t'(s);
+    jtag.scan_ir(mb_tlm_pkg::JTAG_IR_BYPASS, unused);
+    jtag.go(from);
+    jtag.five_tms();
+    jt_check_idcode($sformatf("five TMS-high clocks from %s", from.name()));
+  end
+
+  jt_tdo_watch = 1'b0;
+  jtag.idle(4);
+  figure("tdo_samples_outside_shift", jt_tdo_samples);
+  check(jt_tdo_samples > 400, $sformatf("only %0d tdo_o samples outside the shift states",
+                                         jt_tdo_samples));
+  check_eq("tdo_o high outside the shift states", jt_tdo_errors, 0);
+  check_flt("opcodes");
+endtask
+
+// SCAN COUNT AND UPDATE ORDER
+// jt_long_scan(what, length, word): an over-long ACCESS scan that leaves
+// word in the register, its tdi to tdo delay, and the failed capture after it
+task automatic jt_long_scan(input string what, input int length, input logic [48:0] word);
+  logic [127:0] data;
+  logic [127:0] captured;
+  logic [127:0] through;
+  logic [48:0] expected;
+  mb_tlm_pkg::jtag_update_t outcome;
+  data = {$urandom, $urandom, $urandom, $urandom};
+  for (int i = 0; i < 49; i++) data[length-49+i] = word[i];
+  jtag.instruction(mb_tlm_pkg::JTAG_IR_ACCESS);
+  expected = jt_model.capture();
+  jtag.scan_dr(data, length, captured);
+  jt_compare(what, captured[48:0], expected);
+  through = (captured >> 49) ^ data;
+  for (int i = 0; i < length - 49; i++)
+    if (through[i] !== 1'b0) begin
+      fail($sformatf("%s: bit %0d shifted out is not bit %0d shifted in", what, i + 49, i));
+      break;
+    end
+  outcome = jt_model.update(word, length);
+  check(outcome == mb_tlm_pkg::UPD_BAD_SCAN, $sformatf("model: %s %s", what, outcome.name()));
+  check_eq({what, ": shifts counted by the debugger"}, jtag.update_shifts, length);
+  jt_scan({what, ": next capture"}, mb_tlm_pkg::jtag_word(mb_tlm_pkg::JTAG_OP_NOP, 16'h0, 32'h0),
+          mb_tlm_pkg::JTAG_ACCESS_LEN, outcome);
+endtask
+
+// jt_exit2_scan(what, word): 49 shifts, then Pause-DR, and Update-DR from Exit2-DR
+task automatic jt_exit2_scan(input string what, input logic [48:0] word);
+  logic [48:0] captured;
+  logic [48:0] expected;
+  logic out;
+  bit path[$];
+  jtag.instruction(mb_tlm_pkg::JTAG_IR_ACCESS);
+  expected = jt_model.capture();
+  jtag.go(mb_tlm_pkg::TAP_SHIFT_DR);
+  for (int i = 0; i < 49; i++) begin
+    jtag.tick(i == 48, word[i], out);
+    captured[i] = out;
+  end
+  path = '{1'b0, 1'b0, 1'b1, 1'b1, 1'b0};
+  jtag.tms_sequence(path);
+  check(jtag.state == mb_tlm_pkg::TAP_IDLE, {what, ": debugger lost the state"});
+  jt_compare(what, captured, expected);
+  check_eq({what, ": shifts counted by the debugger"}, jtag.update_shifts, 49);
+endtask
+
+task automatic test_jtag_scan_rules();
+  logic [48:0] write_word;
+  logic [48:0] nop_word;
+  logic [127:0] captured;
+  logic [4:0] unused;
+  int lengths[3] = '{65, 81, 113};
+  mb_tlm_pkg::jtag_update_t outcome;
+
+  jt_begin(50.0);
+  wr(JT_IRQ_EN, 32'h0);
+  jt_rd_check(REG_ID, jt_id_value(), "before");
+  write_word = mb_tlm_pkg::jtag_word(mb_tlm_pkg::JTAG_OP_WRITE, JT_IRQ_EN, 32'h0000_00FF);
+  nop_word = mb_tlm_pkg::jtag_word(mb_tlm_pkg::JTAG_OP_NOP, 16'h0, 32'h0);
+
+  // over-long scans that end with a whole write in the register
+  foreach (lengths[k]) jt_long_scan($sformatf("%0d bits", lengths[k]), lengths[k], write_word);
+  rd_check(JT_IRQ_EN, 32'h0, '1, "over-long scans performed nothing");
+
+  // 49 shifts with Update-DR entered from Exit2-DR
+  jt_exit2_scan("write through Exit2-DR",
+                mb_tlm_pkg::jtag_word(mb_tlm_pkg::JTAG_OP_WRITE, JT_IRQ_EN, 32'h0000_000F));
+  outcome = jt_model.update(mb_tlm_pkg::jtag_word(mb_tlm_pkg::JTAG_OP_WRITE, JT_IRQ_EN,
+                                                  32'h0000_000F), 49);
+  jtag.idle(mb_tlm_pkg::JTAG_TOGGLE_EDGES);
+  jt_result("write through Exit2-DR", 1'b0);
+  rd_check(JT_IRQ_EN, 32'h0000_000F, '1, "write through Exit2-DR");
+
+  // the bad-scan flag outlives IDCODE and BYPASS scans
+  jt_scan("48 bits", write_word, 48, outcome);
+  jtag.scan_ir(mb_tlm_pkg::JTAG_IR_IDCODE, unused);
+  jtag.scan_dr('0, 32, captured);
+  check_eq("IDCODE between bad scan and capture", captured[31:0], jt_model.idcode);
+  jtag.scan_ir(mb_tlm_pkg::JTAG_IR_BYPASS, unused);
+  jtag.scan_dr('0, 3, captured);
+  jt_scan("capture after IDCODE and BYPASS scans", nop_word, mb_tlm_pkg::JTAG_ACCESS_LEN, outcome);
+  jt_scan("capture after that", nop_word, mb_tlm_pkg::JTAG_ACCESS_LEN, outcome);
+
+  // IDCODE and BYPASS updates of any length set no bad-scan flag
+  jt_rd_check(JT_IRQ_EN, 32'h0000_000F, "read before IDCODE and BYPASS scans");
+  jtag.scan_ir(mb_tlm_pkg::JTAG_IR_IDCODE, unused);
+  jtag.scan_dr('0, 20, captured);
+  jtag.scan_ir(mb_tlm_pkg::JTAG_IR_BYPASS, unused);
+  jtag.scan_dr('0, 7, captured);
+  jtag.scan_ir(5'h12, unused);
+  jtag.scan_dr('0, 49, captured);
+  jt_scan("read result after IDCODE and BYPASS updates", nop_word, mb_tlm_pkg::JTAG_ACCESS_LEN,
+          outcome);
+
+  // op 3 and CLEAR with a write while pending set no sticky busy
+  @(negedge clk);
+  clk_stopped = 1'b1;
+  jt_request("read with clk stopped", mb_tlm_pkg::JTAG_OP_READ, REG_ID);
+  jt_scan("op 3 while pending", mb_tlm_pkg::jtag_word(mb_tlm_pkg::JTAG_OP_NOP3, JT_IRQ_EN,
+                                                        32'h0000_0055),
+          mb_tlm_pkg::JTAG_ACCESS_LEN, outcome);
+  check(outcome == mb_tlm_pkg::UPD_NOP, $sformatf("model: op 3 %s", outcome.name()));
+  jt_scan("CLEAR with a write while pending",
+          mb_tlm_pkg::jtag_word(mb_tlm_pkg::JTAG_OP_WRITE, JT_IRQ_EN, 32'h0000_00AA, 1'b1),
+          mb_tlm_pkg::JTAG_ACCESS_LEN, outcome);
+  check(outcome == mb_tlm_pkg::UPD_CLEAR, $sformatf("model: CLEAR %s", outcome.name()));
+  clk_stopped = 1'b0;
+  clocks(2);
+  jt_result("read with clk stopped", 1'b0, jt_id_value());
+  rd_check(JT_IRQ_EN, 32'h0000_000F, '1, "op 3 and CLEAR while pending");
+
+  // a read, a dropped write, CLEAR while still pending, a second drop, then
+  // the read data once the sticky busy is cleared
+  @(negedge clk);
+  clk_stopped = 1'b1;
+  jt_request("read of IRQ_EN with clk stopped", mb_tlm_pkg::JTAG_OP_READ, JT_IRQ_EN);
+  jt_scan("write while the read is pending", write_word, mb_tlm_pkg::JTAG_ACCESS_LEN, outcome);
+  check(outcome == mb_tlm_pkg::UPD_STICKY, $sformatf("model: write %s", outcome.name()));
+  jt_scan("CLEAR while pending", mb_tlm_pkg::jtag_word(mb_tlm_pkg::JTAG_OP_NOP, 16'h0, 32'h0, 1'b1),
+          mb_tlm_pkg::JTAG_ACCESS_LEN, outcome);
+  jt_scan("pending after CLEAR", nop_word, mb_tlm_pkg::JTAG_ACCESS_LEN, outcome);
+  jt_scan("second write while pending", write_word, mb_tlm_pkg::JTAG_ACCESS_LEN, outcome);
+  check(outcome == mb_tlm_pkg::UPD_STICKY, $sformatf("model: second write %s", outcome.name()));
+  clk_stopped = 1'b0;
+  clocks(2);
+  jt_wait_ack();
+  jt_model.complete(1'b0, 32'h0000_000F);
+  jt_scan("sticky busy over the read result", nop_word, mb_tlm_pkg::JTAG_ACCESS_LEN, outcome);
+  jt_scan("CLEAR after the read", mb_tlm_pkg::jtag_word(mb_tlm_pkg::JTAG_OP_NOP, 16'h0, 32'h0, 1'b1),
+          mb_tlm_pkg::JTAG_ACCESS_LEN, outcome);
+  jt_scan("read data after CLEAR", nop_word, mb_tlm_pkg::JTAG_ACCESS_LEN, outcome);
+  rd_check(JT_IRQ_EN, 32'h0000_000F, '1, "dropped writes");
+  wr(JT_IRQ_EN, 32'h0);
+  check_flt("scan rules");
+endtask
+
+// UNMAPPED WINDOWS
+// Every unmapped window takes a write at the offset of a writable register
+// of each mapped window, so a decode that drops a window bit shows as an
+// alias in the read-back of the whole map.
+task automatic test_jtag_unmapped();
+  int writes;
+  jt_begin(50.0);
+  clocks(200);
+  regs_setup();
+  regs_take_stale();
+  regs_read_all("before");
+  writes = 0;
+  for (int w = 0; w < 16; w++) begin
+    if (reg_map.window_mapped(w)) continue;
+    for (int v = 0; v < 16; v++) begin
+      int i;
+      logic [15:0] addr;
+      if (!reg_map.window_mapped(v)) continue;
+      i = -1;
+      foreach (reg_map.regs[r])
+        if (i < 0 && reg_map.regs[r].addr[15:12] == 4'(v) && reg_map.regs[r].writable != 0 &&
+            !jr_event_reg(r) && reg_map.regs[r].addr != REG_RUN_CTRL &&
+            reg_map.regs[r].addr != REG_SELFCHK)
+          i = r;
+      if (i < 0) continue;
+      addr = 16'(w << 12) | (reg_map.regs[i].addr & 16'h0FFF);
+      check(jt_fails(addr), $sformatf("model maps 0x%04h", addr));
+      jt_wr(addr, ~reg_value[i], $sformatf("unmapped, alias of %s", reg_map.regs[i].name));
+      writes++;
+    end
+    jt_rd_check(16'(w << 12), 32'h0, $sformatf("window %0d", w));
+    jt_rd_check(16'(w << 12) | 16'h0FFC, 32'h0, $sformatf("window %0d", w));
+  end
+  figure("unmapped_writes", writes);
+  check(writes >= 5 * 10, $sformatf("only %0d writes to unmapped windows", writes));
+  regs_read_all("after JTAG writes to unmapped windows");
+  check_flt("unmapped");
+endtask
+
+// FLAGS OF THE TCK SIDE ACROSS RESETS
+task automatic test_jtag_warm_flags();
+  logic [48:0] nop_word;
+  mb_tlm_pkg::jtag_update_t outcome;
+
+  jt_begin(50.0);
+  nop_word = mb_tlm_pkg::jtag_word(mb_tlm_pkg::JTAG_OP_NOP, 16'h0, 32'h0);
+
+  // a read acknowledged before the warm reset and captured after it
+  jt_request("read before the warm reset", mb_tlm_pkg::JTAG_OP_READ, REG_ID);
+  jt_wait_ack();
+  jt_model.complete(1'b0, jt_id_value());
+  warm_reset(6, 12);
+  jt_scan("read result after the warm reset", nop_word, mb_tlm_pkg::JTAG_ACCESS_LEN, outcome);
+
+  // bad-scan flag
+  jt_scan("48 bits before the warm reset", nop_word, 48, outcome);
+  warm_reset(6, 12);
+  jt_scan("bad scan after the warm reset", nop_word, mb_tlm_pkg::JTAG_ACCESS_LEN, outcome);
+  jt_scan("capture after that", nop_word, mb_tlm_pkg::JTAG_ACCESS_LEN, outcome);
+
+  // sticky busy
+  @(negedge clk);
+  clk_stopped = 1'b1;
+  jt_request("write with clk stopped", mb_tlm_pkg::JTAG_OP_WRITE, JT_IRQ_EN, 32'h0000_003C);
+  jt_scan("second write", mb_tlm_pkg::jtag_word(mb_tlm_pkg::JTAG_OP_WRITE, JT_RW_REG, 32'h1),
+          mb_tlm_pkg::JTAG_ACCESS_LEN, outcome);
+  check(outcome == mb_tlm_pkg::UPD_STICKY, $sformatf("model: second write %s", outcome.name()));
+  clk_stopped = 1'b0;
+  clocks(2);
+  jt_wait_ack();
+  jt_model.complete(1'b0);
+  rd_check(JT_IRQ_EN, 32'h0000_003C, '1, "write with clk stopped");
+  rd_check(JT_RW_REG, 32'h0, '1, "dropped write");
+  warm_reset(6, 12);
+  jt_scan("sticky busy after the warm reset", nop_word, mb_tlm_pkg::JTAG_ACCESS_LEN, outcome);
+  jt_scan("CLEAR", mb_tlm_pkg::jtag_word(mb_tlm_pkg::JTAG_OP_NOP, 16'h0, 32'h0, 1'b1),
+          mb_tlm_pkg::JTAG_ACCESS_LEN, outcome);
+  jt_scan("write result after CLEAR", nop_word, mb_tlm_pkg::JTAG_ACCESS_LEN, outcome);
+
+  // the power-on reset clears the flags, the held fields and the result
+  jt_rd_check(REG_ID, jt_id_value(), "read before the power-on reset");
+  @(negedge clk);
+  clk_stopped = 1'b1;
+  jt_request("read with clk stopped", mb_tlm_pkg::JTAG_OP_READ, JT_IRQ_EN);
+  jt_scan("write while pending", mb_tlm_pkg::jtag_word(mb_tlm_pkg::JTAG_OP_WRITE, JT_IRQ_EN, 32'h1),
+          mb_tlm_pkg::JTAG_ACCESS_LEN, outcome);
+  jt_scan("48 bits while pending", nop_word, 48, outcome);
+  clk_stopped = 1'b0;
+  clocks(2);
+  jt_wait_ack();
+  jt_model.complete(1'b0, 32'h0);
+  power_on_reset();
+  jt_model.power_on_reset();
+  jtag.lost();
+  jtag.five_tms();
+  jt_check_idcode("after the power-on reset");
+  jt_scan("capture after the power-on reset", nop_word, mb_tlm_pkg::JTAG_ACCESS_LEN, outcome);
+  jt_rd_check(JT_IRQ_EN, 32'h0, "after the power-on reset");
+  check_flt("warm flags");
+endtask
+
+// RELEASE OF THE POWER-ON RESET INTO TCK
+// The TAP ignores the first two rising edges of tck after rst_ret_n rises.
+// Both TMS patterns end in Shift-DR for a release at the third edge. The
+// first ends in Pause-DR if the TAP moves one edge early, the second in
+// Run-Test/Idle if it moves one edge late.
+task automatic jt_por_trial(input string what, input bit pattern[$]);
+  logic out;
+  jtag.check_en = 1'b0;
+  power_on_reset();
+  jt_model.power_on_reset();
+  jtag.lost();
+  foreach (pattern[i]) jtag.tick(pattern[i], 1'b0, out);
+  #1;
+  check_eq({what, ": tdo_en_o in Shift-DR"}, 32'(tdo_en), 32'd1);
+  check_eq({what, ": IDCODE bit 0 on tdo_o"}, 32'(tdo), 32'd1);
+  jtag.five_tms();
+  jtag.lost();
+  jtag.check_en = 1'b1;
+  jt_check_idcode({what, ": IDCODE after five TMS-high clocks"});
+endtask
+
+task automatic test_jtag_por_release();
+
+  bit early[$];
+  bit late[$];
+  early = '{1'b1, 1'b0, 1'b1, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0};
+  late = '{1'b1, 1'b1, 1'b0, 1'b1, 1'b0, 1'b0};
+  jt_begin(100.0);
+  jt_por_trial("release not before the third edge", early);
+  jt_por_trial("release not after the third edge", late);
+  jt_rd_check(REG_ID, jt_id_value(), "access after the trials");
+  check_flt("power-on release");
+endtask
+
+// PORT OF A KEY NEXT TO THE OTHER PORT'S BUS CYCLE
+// A start key from one port and a write from the other, with the APB access
+// cycle from three before to three after the JTAG bus cycle.
+task automatic jt_port_trial(input int offset, input bit jtag_key);
+  mb_tlm_pkg::jtag_update_t outcome;
+  logic [31:0] key_word;
+  logic err;
+  int apb_cycle;
+  int unsigned update_index;
+  longint unsigned toggle_cycle;
+  string what;
+
+  what = $sformatf("%s key, APB access %0d cycles from the JTAG bus cycle", jtag_key ? "JTAG" : "APB",
+                   offset);
+  key_word = {24'd0, MB_TGT_IMG, MB_KEY_START};
+  apb_cycle = mb_tlm_pkg::JTAG_BUS_CYCLE + offset;
+  check(arb.key(MB_TGT_IMG, jtag_key) == mb_tlm_pkg::ARB_GRANTED, {what, ": model refuses"});
+  tlm.sw_port = jtag_key;
+  update_index = jtag.updates + 1;
+  fork
+    jt_request_marked(what, mb_tlm_pkg::jtag_word(mb_tlm_pkg::JTAG_OP_WRITE, jtag_key ? REG_RUN_CTRL :
+                                                  JT_IRQ_EN, jtag_key ? key_word : 32'h0), outcome);
+    begin
+      wait (jtag.request_of == update_index);
+      toggle_cycle = cycle;
+      @(negedge clk);
+      while (cycle < toggle_cycle + apb_cycle - 2) @(negedge clk);
+      if (jtag_key) begin
+        apb.write_err(JT_IRQ_EN, 32'h0, PROT_PRIV, err);
+      end else begin
+        tlm.register_write(REG_RUN_CTRL, key_word, 1'b0);
+        apb.write_err(REG_RUN_CTRL, key_word, PROT_PRIV, err);
+      end
+      check(err === 1'b0, {what, ": PSLVERR"});
+    end
+  join
+  jt_result(what, 1'b0);
+  rd_check(REG_STATUS, (32'h1 << ST_SW_BUSY) | (32'(jtag_key) << JT_ST_SW_PORT),
+           (32'h1 << ST_SW_BUSY) | (32'h1 << JT_ST_SW_PORT) | 32'h0000_00C0, {what, ": STATUS"});
+  owner_check(what);
+
+  // the other port is refused, and its own port stops the run
+  check(arb.key(MB_TGT_LBIST, !jtag_key) == mb_tlm_pkg::ARB_REFUSED, {what, ": model grants"});
+  tlm.flt_event(MB_SRC_BUSY, MB_CODE_BUSY, 8'(MB_TGT_LBIST));
+  if (jtag_key) run_key(MB_TGT_LBIST);
+  else jt_key(MB_TGT_LBIST);
+  if (jtag_key) jt_key(MB_TGT_IMG, KEY_STOP);
+  else run_key(MB_TGT_IMG, KEY_STOP);
+  arb.stop();
+  jt_stopped(what);
+  wr(FLT_STATUS, 32'h1 << MB_SRC_BUSY);
+  tlm.flt_clear(16'h1 << MB_SRC_BUSY);
+endtask
+
+// refused_targets(what, jtag_port): targets beyond the run list from the
+// port that does not own the active image run
+task automatic jt_refused_targets(input string what, input bit jtag_port);
+  logic [3:0] targets[$];
+  targets = '{MB_TGT_REPLOAD, 4'd6, 4'd15};
+  if (BUILD == 1) targets.push_back(MB_TGT_SCHED);
+  foreach (targets[i]) begin
+    check(arb.key(targets[i], jtag_port) == mb_tlm_pkg::ARB_REFUSED, $sformatf(
+          "%s: model does not refuse target %0d", what, targets[i]));
+    tlm.flt_event(MB_SRC_BUSY, MB_CODE_BUSY, 8'(targets[i]));
+    if (jtag_port) jt_key(targets[i]);
+    else run_key(targets[i]);
+  end
+  clocks(4);
+  owner_check(what);
+  rd_check(REG_STATUS, (32'h1 << ST_BUSY_REFUSED) | (32'h1 << ST_SW_BUSY) |
+           (32'(!jtag_port) << JT_ST_SW_PORT), 32'h0012_0040, {what, ": STATUS"});
+  check_flt(what);
+  wr(FLT_STATUS, 32'h1 << MB_SRC_BUSY);
+  wr(REG_STATUS, 32'h1 << ST_BUSY_REFUSED);
+  tlm.flt_clear(16'h1 << MB_SRC_BUSY);
+endtask
+
+// a start from one port during a self-check that the other port started
+task automatic jt_selfcheck_trial(input bit jtag_check);
+  mb_tlm_pkg::jtag_update_t outcome;
+  int unsigned update_index;
+  longint unsigned toggle_cycle;
+  string what;
+  logic [31:0] check_word;
+  logic [31:0] key_word;
+
+  what = $sformatf("image key during a self-check from %s", jtag_check ? "JTAG" : "APB");
+  check_word = {28'd0, MB_KEY_START};
+  key_word = {24'd0, MB_TGT_IMG, MB_KEY_START};
+  check(arb.selfcheck(jtag_check) == mb_tlm_pkg::ARB_GRANTED, {what, ": model refuses the check"});
+  check(arb.key(MB_TGT_IMG, !jtag_check) == mb_tlm_pkg::ARB_REFUSED, {what, ": model grants"});
+  tlm.sw_port = jtag_check;
+  tlm.flt_event(MB_SRC_BUSY, MB_CODE_BUSY, 8'(MB_TGT_IMG));
+  update_index = jtag.updates + 1;
+
+  // APB follows the JTAG request by a few cycles either way, well inside the 48-cycle check
+  fork
+    jt_request_marked(what, mb_tlm_pkg::jtag_word(mb_tlm_pkg::JTAG_OP_WRITE, jtag_check ? REG_SELFCHK :
+                                                  REG_RUN_CTRL, jtag_check ? check_word : key_word),
+                      outcome);
+    begin
+      wait (jtag.request_of == update_index);
+      toggle_cycle = cycle;
+      if (jtag_check) begin
+        while (cycle < toggle_cycle + mb_tlm_pkg::JTAG_BUS_CYCLE + 3) @(posedge clk);
+        run_key(MB_TGT_IMG);
+      end else begin
+        wr(REG_SELFCHK, check_word);
+      end
+    end
+  join
+  jt_result(what, 1'b0);
+  clocks(mb_tlm_pkg::LB_SELFCHK_CYCLES + 8);
+  arb.done(MB_ENG_LBIST);
+  owner_check(what);
+  rd_check(REG_STATUS, (32'h1 << ST_CHK_DONE) | (32'h1 << ST_BUSY_REFUSED) |
+           (32'(jtag_check) << JT_ST_SW_PORT), 32'h0013_00FC, {what, ": STATUS"});
+  check_flt(what);
+  wr(FLT_STATUS, 32'h1 << MB_SRC_BUSY);
+  wr(REG_STATUS, 32'h0000_00FF);
+  tlm.flt_clear(16'h1 << MB_SRC_BUSY);
+endtask
+
+task automatic test_jtag_key_port();
+  jt_begin_locked_phase();
+  engines_setup();
+  arb = new(BUILD);
+  wr(IMG_BASE_REG, 32'h0);
+  wr(IMG_LEN_REG, IMG_LONG);
+  wr(REG_STATUS, 32'h0000_00FF);
+
+  for (int offset = -3; offset <= 3; offset++) begin
+    jt_port_trial(offset, 1'b1);
+    jt_port_trial(offset, 1'b0);
+  end
+
+  // repair load and targets above it, from the port that does not own the run
+  check(arb.key(MB_TGT_IMG, 1'b0) == mb_tlm_pkg::ARB_GRANTED, "APB image: model refuses");
+  tlm.sw_port = 1'b0;
+  run_key(MB_TGT_IMG);
+  jt_refused_targets("APB run, JTAG targets", 1'b1);
+  run_key(MB_TGT_IMG, KEY_STOP);
+  arb.stop();
+  jt_stopped("APB run stopped");
+  jt_sw_key("JTAG image", MB_TGT_IMG);
+  jt_refused_targets("JTAG run, APB targets", 1'b0);
+  jt_key(MB_TGT_IMG, KEY_STOP);
+  arb.stop();
+  jt_stopped("JTAG run stopped");
+
+  jt_selfcheck_trial(1'b0);
+  jt_selfcheck_trial(1'b1);
+  check_flt("key ports");
+endtask
+
+// POST KEY FROM JTAG AGAINST A WARM RESET
+// rst_n falls in cycle m from the request toggle, so the first frozen cycle
+// is m + 3. A freeze over the copy edge or the bus cycle fails the access,
+// and the key has no effect. Otherwise the key's request reaches mb_seq in
+// the cycle after the bus cycle, as an APB key with its setup phase one
+// cycle ahead of the bus cycle, and the bank's fate follows the APB rule.
+task automatic jt_frozen_key_trial(input int m);
+  logic [31:0] data;
+  logic [31:0] predicted[MB_NUM_STAGES];
+  logic [15:0] number_before;
+  string what;
+  int lowest;
+  int bus;
+  int lead;
+  bit done;
+  bit fails;
+  int unsigned update_index;
+  longint unsigned toggle_cycle;
+  longint unsigned freeze_cycle;
+  longint unsigned reset_cycle;
+  mb_tlm_pkg::post_key_t expected;
+  mb_tlm_pkg::post_key_t seen;
+  mb_tlm_pkg::jtag_update_t outcome;
+
+  what = $sformatf("JTAG POST key, rst_n in cycle %0d", m);
+  jt_begin_locked_phase();
+  engines_setup();
+
+  // a first POST from APB fills the bank
+  tlm.stg_en = 5'b00000;
+  seq_configure();
+  post_start_key();
+  tlm.post();
+  wait_post_done(200, done);
+  check(done, {what, ": first POST did not finish"});
+  tlm.stg_en = 5'b11100;
+  tlm.set_parent(MB_STG_LOGIC, MB_STG_CLK);
+  tlm.wdog[MB_STG_MEM] = BANKP_MEM_LIMIT;
+  tlm.wdog[MB_STG_IMG] = BANKP_IMG_LIMIT;
+  seq_configure();
+  number_before = 16'(tlm.run_number);
+
+  bus = jt_model.bus_cycle();
+  fails = jt_model.warm_fails(m, bus);
+  lead = m + mb_tlm_pkg::RST_TO_FREEZE - (bus - 1);
+  expected = fails ? mb_tlm_pkg::POST_KEY_DROPPED : mb_tlm_pkg::post_key_fate(lead);
+  update_index = jtag.updates + 1;
+  freeze_cycle = 0;
+  reset_cycle = 0;
+  fork
+    jt_request_marked(what, mb_tlm_pkg::jtag_word(mb_tlm_pkg::JTAG_OP_WRITE, REG_RUN_CTRL,
+                                                  {24'd0, MB_TGT_POST, MB_KEY_START}), outcome);
+    begin
+      wait (jtag.request_of == update_index);
+      toggle_cycle = cycle;
+      fork
+        begin
+          do @(posedge clk); while (fn_ready[MB_NMEM-1] !== 1'b0);
+          freeze_cycle = cycle;
+        end
+        begin
+          jt_in_cycle(toggle_cycle, m);
+          rst_n = 1'b0;
+          reset_cycle = cycle;
+          clocks(6);
+          @(negedge clk);
+          rst_n = 1'b1;
+        end
+      join
+    end
+  join
+  clocks(20);
+  check_eq({what, ": rst_n low to the first frozen cycle"}, 32'(freeze_cycle - reset_cycle),
+           mb_tlm_pkg::RST_TO_FREEZE);
+  jt_result(what, fails);
+
+  rd(REG_RUN, data);
+  check(data[16] === 1'b0, {what, ": a POST runs after the reset"});
+  if (data[15:0] != number_before) begin
+    seen = mb_tlm_pkg::POST_KEY_TAKEN;
+  end else begin
+    rd(FLT_STATUS, data);
+    seen = data[MB_SRC_BUSY] ? mb_tlm_pkg::POST_KEY_REFUSED : mb_tlm_pkg::POST_KEY_DROPPED;
+  end
+  note($sformatf("%s: access %s, lead %0d, outcome %s", what, fails ? "failed" : "ok", lead,
+                 seen.name()));
+  check(seen == expected, $sformatf("%s: outcome %s, expected %s", what, seen.name(),
+                                    expected.name()));
+
+  if (expected == mb_tlm_pkg::POST_KEY_TAKEN) begin
+    tlm.register_write(REG_RUN_CTRL, {24'd0, MB_TGT_POST, MB_KEY_START}, 1'b1);
+    tlm.post();
+    foreach (predicted[s]) predicted[s] = tlm.stage_rec[s];
+    rd_check(REG_RUN, {6'd0, mb_tlm_pkg::PORT_JTAG, 8'd0, number_before + 16'd1}, 32'h0301_FFFF,
+             {what, ": RUN"});
+    lowest = MB_NUM_STAGES;
+    for (int s = 0; s < MB_NUM_STAGES; s++) begin
+      rd(REG_STAGE0 + 16'(4 * s), data);
+      if (data == mb_tlm_pkg::record(MB_ST_ABORTED, MB_UNIT_SEQ, MB_CODE_ABORT_RESET, 8'd0)) begin
+        if (lowest == MB_NUM_STAGES) lowest = s;
+      end else begin
+        check(lowest == MB_NUM_STAGES && data == predicted[s], $sformatf(
+              "%s: STAGE%0d is %s, expected %s or ABORTED by the reset", what, s,
+              mb_tlm_pkg::record_text(data), mb_tlm_pkg::record_text(predicted[s])));
+      end
+    end
+    rd_check(REG_ABORT, mb_tlm_pkg::abort_record(number_before + 1, lowest, MB_CODE_ABORT_RESET),
+             '1, {what, ": ABORT"});
+    rd_check(REG_PREV_RUN, 32'(number_before) | mb_tlm_pkg::port_field(mb_tlm_pkg::PORT_APB), '1,
+             {what, ": PREV_RUN"});
+  end else begin
+    tlm.warm_reset();
+    check_bank({what, ": start dropped"});
+    rd_check(FLT_STATUS, 32'h0, '1, {what, ": fault status"});
+    rd_check(REG_STATUS, 32'h0, 32'h0000_00FF, {what, ": STATUS"});
+  end
+  check(err_n === 1'b1, {what, ": err_n_o low"});
+endtask
+
+task automatic test_jtag_frozen_key();
+  for (int m = 1; m <= 8; m++) jt_frozen_key_trial(m);
+endtask
