@@ -28,5 +28,9 @@ task automatic run_test_jtag(input string name, output bit found);
     `TB_TEST(jtag_por_release)
     `TB_TEST(jtag_key_port)
     `TB_TEST(jtag_frozen_key)
+    `TB_TEST(jtag_owner_race)
+    `TB_TEST(jtag_por_pending)
+    `TB_TEST(jtag_read_pairs)
+    `TB_TEST(jtag_guards)
   join
 endtask

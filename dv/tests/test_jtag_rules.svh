@@ -658,3 +658,275 @@ endtask
 task automatic test_jtag_frozen_key();
   for (int m = 1; m <= 8; m++) jt_frozen_key_trial(m);
 endtask
+
+// OWNER PORT WITH THE TWO KEYS IN NEIGHBOURING CYCLES
+// An image key from one port and a self-check key from the other, with the
+// APB access cycle from three before to three after the JTAG bus cycle. The
+// first request to reach the arbiter is granted and owns the port, so the
+// second is refused with BUSY whatever the gap.
+task automatic jt_race_trial(input int offset, input bit apb_image);
+  mb_tlm_pkg::jtag_update_t outcome;
+  mb_tlm_pkg::arb_outcome_t first;
+  mb_tlm_pkg::arb_outcome_t second;
+  logic [31:0] image_word;
+  logic [31:0] check_word;
+  logic err;
+  int apb_cycle;
+  int bus;
+  bit apb_first;
+  bit image_granted;
+  bit check_granted;
+  bit owner_jtag;
+  int unsigned update_index;
+  longint unsigned toggle_cycle;
+  string what;
+
+  what = $sformatf("%s image key, %s self-check key, APB access %0d cycles from the JTAG bus cycle",
+                   apb_image ? "APB" : "JTAG", apb_image ? "JTAG" : "APB", offset);
+  image_word = {24'd0, MB_TGT_IMG, MB_KEY_START};
+  check_word = {28'd0, MB_KEY_START};
+  apb_cycle = mb_tlm_pkg::JTAG_BUS_CYCLE + offset;
+  bus = jt_model.bus_cycle(apb_cycle);
+  apb_first = apb_cycle < bus;
+
+  // the model takes the requests in arbiter order
+  if (apb_first == apb_image) begin
+    first = arb.key(MB_TGT_IMG, !apb_image);
+    second = arb.selfcheck(apb_image);
+    image_granted = (first == mb_tlm_pkg::ARB_GRANTED);
+    check_granted = (second == mb_tlm_pkg::ARB_GRANTED);
+  end else begin
+    first = arb.selfcheck(apb_image);
+    second = arb.key(MB_TGT_IMG, !apb_image);
+    check_granted = (first == mb_tlm_pkg::ARB_GRANTED);
+    image_granted = (second == mb_tlm_pkg::ARB_GRANTED);
+  end
+  check(first == mb_tlm_pkg::ARB_GRANTED && second == mb_tlm_pkg::ARB_REFUSED, {what,
+        ": model does not refuse the second key"});
+  if (!image_granted) tlm.flt_event(MB_SRC_BUSY, MB_CODE_BUSY, 8'(MB_TGT_IMG));
+  if (!check_granted) tlm.flt_event(MB_SRC_BUSY, MB_CODE_BUSY, mb_tlm_pkg::ARB_SELFCHK_ITEM);
+  owner_jtag = image_granted ? !apb_image : apb_image;
+  tlm.sw_port = owner_jtag;
+
+  update_index = jtag.updates + 1;
+  fork
+    jt_request_marked(what, mb_tlm_pkg::jtag_word(mb_tlm_pkg::JTAG_OP_WRITE, apb_image ? REG_SELFCHK :
+                                                  REG_RUN_CTRL, apb_image ? check_word : image_word),
+                      outcome);
+    begin
+      wait (jtag.request_of == update_index);
+      toggle_cycle = cycle;
+      @(negedge clk);
+      while (cycle < toggle_cycle + apb_cycle - 2) @(negedge clk);
+      if (apb_image) begin
+        tlm.register_write(REG_RUN_CTRL, image_word, 1'b0);
+        apb.write_err(REG_RUN_CTRL, image_word, PROT_PRIV, err);
+      end else begin
+        apb.write_err(REG_SELFCHK, check_word, PROT_PRIV, err);
+      end
+      check(err === 1'b0, {what, ": PSLVERR"});
+    end
+  join
+  jt_result(what, 1'b0);
+  clocks(mb_tlm_pkg::LB_SELFCHK_CYCLES + 8);
+  if (check_granted) arb.done(MB_ENG_LBIST);
+  owner_check(what);
+  rd_check(REG_STATUS, (32'(check_granted) << ST_CHK_DONE) | (32'h1 << ST_BUSY_REFUSED) |
+           (32'(image_granted) << ST_SW_BUSY) | (32'(owner_jtag) << JT_ST_SW_PORT),
+           32'h0013_00FC, {what, ": STATUS"});
+  check_flt(what);
+
+  if (image_granted) begin
+    run_key(MB_TGT_IMG, KEY_STOP);
+    arb.stop();
+    jt_stopped(what);
+  end else begin
+    wr(REG_STATUS, 32'h0000_00FF);
+  end
+  wr(FLT_STATUS, 32'h1 << MB_SRC_BUSY);
+  tlm.flt_clear(16'h1 << MB_SRC_BUSY);
+endtask
+
+task automatic test_jtag_owner_race();
+  jt_begin_locked_phase();
+  engines_setup();
+  arb = new(BUILD);
+  wr(IMG_BASE_REG, 32'h0);
+  wr(IMG_LEN_REG, IMG_LONG);
+  wr(REG_STATUS, 32'h0000_00FF);
+  for (int offset = -3; offset <= 3; offset++) begin
+    jt_race_trial(offset, 1'b1);
+    jt_race_trial(offset, 1'b0);
+  end
+  check_flt("owner race");
+endtask
+
+// POWER-ON RESET WHILE AN ACCESS CROSSES
+// rst_ret_n falls in cycle m from the request toggle. Both toggles start
+// over, so the first capture after the reset is ok with zero fields and the
+// write is never done after it.
+task automatic jt_por_pending_trial(input int m);
+  mb_tlm_pkg::jtag_update_t outcome;
+  int unsigned update_index;
+  longint unsigned toggle_cycle;
+  logic [31:0] value;
+  string what;
+
+  what = $sformatf("rst_ret_n in cycle %0d", m);
+  value = $urandom | 32'h1;
+  update_index = jtag.updates + 1;
+  fork
+    jt_request_marked(what, mb_tlm_pkg::jtag_word(mb_tlm_pkg::JTAG_OP_WRITE, JT_RW_REG, value),
+                      outcome);
+    begin
+      wait (jtag.request_of == update_index);
+      toggle_cycle = cycle;
+      jt_in_cycle(toggle_cycle, m);
+      jtag.check_en = 1'b0;
+      power_on_reset();
+    end
+  join
+  jt_model.power_on_reset();
+  jtag.lost();
+  jtag.five_tms();
+  jtag.check_en = 1'b1;
+  jt_scan({what, ": first capture"}, mb_tlm_pkg::jtag_word(mb_tlm_pkg::JTAG_OP_NOP, 16'h0, 32'h0),
+          mb_tlm_pkg::JTAG_ACCESS_LEN, outcome);
+  clocks(20);
+  rd_check(JT_RW_REG, 32'h0, '1, {what, ": register after the reset"});
+  jt_wr(JT_IRQ_EN, value & 32'h0000_00FF, {what, ": next"});
+  jt_rd_check(JT_IRQ_EN, value & 32'h0000_00FF, {what, ": next"});
+  jt_rd_check(JT_RW_REG, 32'h0, {what, ": next"});
+  wr(JT_IRQ_EN, 32'h0);
+endtask
+
+task automatic test_jtag_por_pending();
+  jt_begin_locked_phase();
+  for (int m = 1; m <= 9; m++) jt_por_pending_trial(m);
+  check_flt("power-on reset while pending");
+endtask
+
+// READS OF BOTH PORTS IN NEIGHBOURING CYCLES
+// Each read keeps its own data and read error, with the APB access cycle
+// from three before to three after the JTAG bus cycle.
+localparam logic [15:0] JT_SEED0 = 16'h7000;
+
+task automatic jt_read_pair_trial(input logic [15:0] jtag_addr, input logic [15:0] apb_addr,
+                                  input int offset, input logic [31:0] values[logic [15:0]]);
+  mb_tlm_pkg::jtag_update_t outcome;
+  logic [31:0] data;
+  logic err;
+  int apb_cycle;
+  int unsigned update_index;
+  longint unsigned toggle_cycle;
+  bit apb_error;
+  bit jtag_error;
+  string what;
+
+  what = $sformatf("JTAG read 0x%04h, APB read 0x%04h, APB access %0d cycles from the JTAG bus cycle",
+                   jtag_addr, apb_addr, offset);
+  apb_cycle = mb_tlm_pkg::JTAG_BUS_CYCLE + offset;
+  apb_error = (apb_addr == JT_SIG0);
+  jtag_error = (jtag_addr == JT_SIG0);
+  update_index = jtag.updates + 1;
+  fork
+    jt_request_marked(what, mb_tlm_pkg::jtag_word(mb_tlm_pkg::JTAG_OP_READ, jtag_addr, 32'h0),
+                      outcome);
+    begin
+      wait (jtag.request_of == update_index);
+      toggle_cycle = cycle;
+      @(negedge clk);
+      while (cycle < toggle_cycle + apb_cycle - 2) @(negedge clk);
+      apb.read(apb_addr, data, err);
+    end
+  join
+  check_eq({what, ": PSLVERR"}, 32'(err), 32'(apb_error));
+  check_eq({what, ": APB read data"}, data, apb_error ? 32'h0 : values[apb_addr]);
+  jt_result(what, jtag_error, jtag_error ? 32'h0 : values[jtag_addr]);
+endtask
+
+task automatic test_jtag_read_pairs();
+  logic [31:0] values[logic [15:0]];
+  logic [15:0] pairs[6][2] = '{
+      '{JT_SIG0, JT_SEED0},
+      '{JT_SEED0, JT_SIG0},
+      '{JT_SIG0, JT_SIG0},
+      '{JT_SEED0, JT_SEED0},
+      '{JT_SEED0, JT_RW_REG},
+      '{JT_RW_REG, JT_SEED0}
+  };
+  jt_begin_locked_phase();
+  values[JT_SEED0] = $urandom | 32'h1;
+  values[JT_RW_REG] = ~values[JT_SEED0];
+  wr(JT_SEED0, values[JT_SEED0]);
+  wr(JT_RW_REG, values[JT_RW_REG]);
+  rd(JT_SEED0, values[JT_SEED0]);
+  rd(JT_RW_REG, values[JT_RW_REG]);
+  check(values[JT_SEED0] != values[JT_RW_REG], "the two registers read the same");
+  foreach (pairs[p])
+    for (int offset = -3; offset <= 3; offset++)
+      jt_read_pair_trial(pairs[p][0], pairs[p][1], offset, values);
+  check_flt("read pairs");
+endtask
+
+// GUARDS OF THE REGISTER WINDOWS FROM JTAG
+localparam logic [15:0] JT_REP_STATUS = 16'hA004;
+
+task automatic test_jtag_guards();
+  logic [31:0] data;
+  logic [31:0] rows;
+  bit done;
+
+  jt_begin(50.0);
+  engines_setup();
+  arb = new(BUILD);
+  wr(REG_STATUS, 32'h0000_00FF);
+
+  // RUN_CTRL and SELFCHK keep their fields from a JTAG stop key
+  jt_wr(REG_RUN_CTRL, {18'd0, 6'h15, 4'd7, KEY_STOP}, "stop key with fields");
+  arb.stop();
+  rd_check(REG_RUN_CTRL, {18'd0, 6'h15, 4'd7, 4'd0}, '1, "RUN_CTRL after a JTAG write");
+  jt_rd_check(REG_RUN_CTRL, {18'd0, 6'h15, 4'd7, 4'd0}, "RUN_CTRL");
+  jt_wr(REG_SELFCHK, {27'd0, 1'b1, KEY_STOP}, "self-check stop with FAULT_INS");
+  rd_check(REG_SELFCHK, 32'h0000_0010, '1, "SELFCHK after a JTAG write");
+  jt_wr(REG_RUN_CTRL, 32'h0, "RUN_CTRL back to zero");
+  jt_wr(REG_SELFCHK, 32'h0, "SELFCHK back to zero");
+
+  // read-only fields
+  jt_wr(REG_ID, 32'h0, "ID");
+  jt_rd_check(REG_ID, jt_id_value(), "ID after a write");
+  jt_wr(REG_STATUS, 32'hFFFF_FF00, "STATUS level bits");
+  rd_check(REG_STATUS, 32'h0, '1, "STATUS after a write of its level bits");
+
+  // a write to the solution file during a repair load is refused. The load
+  // of the small build is shorter than one scan, so the key goes in from APB
+  // late in the scan of the write.
+  rd(JT_ROWS0, rows);
+  check(arb.key(MB_TGT_REPLOAD, 1'b0) == mb_tlm_pkg::ARB_GRANTED, "repair load: model refuses");
+  tlm.sw_port = 1'b0;
+  fork
+    jt_request("ROWS0 during the load", mb_tlm_pkg::JTAG_OP_WRITE, JT_ROWS0, ~rows & JT_ROWS_MASK);
+    begin
+      wait (jtag.state == mb_tlm_pkg::TAP_SHIFT_DR && jtag.shift_count == 40);
+      run_key(MB_TGT_REPLOAD);
+      clocks(4);
+      rd(JT_REP_STATUS, data);
+      check_eq("repair STATUS.BUSY during the load", 32'(data[8]), 32'd1);
+    end
+  join
+  jt_result("ROWS0 during the load", 1'b0);
+  jt_rd(JT_REP_STATUS, data, "repair status after the refused write");
+  check_eq("repair STATUS.WR_REFUSED after the write", 32'(data[2]), 32'd1);
+  lbt_wait_status(ST_SW_DONE, 2 * 42 * MB_NMEM + 2_000, done);
+  check(done, "repair load: SW_DONE not set");
+  arb.done(MB_ENG_MBIST);
+  jt_rd_check(JT_ROWS0, rows, "ROWS0 after the load");
+  jt_rd_check(JT_REP_STATUS, 32'h0000_0004, "repair status after the load");
+  jt_wr(JT_REP_STATUS, 32'h0000_0004, "WR_REFUSED clear");
+  jt_rd_check(JT_REP_STATUS, 32'h0, "repair status after the clear");
+  jt_wr(JT_ROWS0, ~rows & JT_ROWS_MASK, "ROWS0 after the load");
+  jt_rd_check(JT_ROWS0, ~rows & JT_ROWS_MASK, "ROWS0 written after the load");
+  wr(REG_STATUS, 32'h0000_00FF);
+  owner_check("guards");
+  check_flt("guards");
+endtask
