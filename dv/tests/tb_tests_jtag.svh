@@ -32,5 +32,7 @@ task automatic run_test_jtag(input string name, output bit found);
     `TB_TEST(jtag_por_pending)
     `TB_TEST(jtag_read_pairs)
     `TB_TEST(jtag_guards)
+    `TB_TEST(jtag_warm_read)
+    `TB_TEST(jtag_tck_commit)
   join
 endtask

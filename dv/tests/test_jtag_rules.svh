@@ -242,6 +242,27 @@ task automatic test_jtag_scan_rules();
           mb_tlm_pkg::JTAG_ACCESS_LEN, outcome);
   jt_scan("read data after CLEAR", nop_word, mb_tlm_pkg::JTAG_ACCESS_LEN, outcome);
   rd_check(JT_IRQ_EN, 32'h0000_000F, '1, "dropped writes");
+
+  // with the sticky busy set and nothing pending, a CLEAR of the wrong
+  // length clears nothing and a write is dropped
+  @(negedge clk);
+  clk_stopped = 1'b1;
+  jt_request("write of IRQ_EN with clk stopped", mb_tlm_pkg::JTAG_OP_WRITE, JT_IRQ_EN, 32'h0000_0005);
+  jt_scan("write while pending", write_word, mb_tlm_pkg::JTAG_ACCESS_LEN, outcome);
+  clk_stopped = 1'b0;
+  clocks(2);
+  jt_wait_ack();
+  jt_model.complete(1'b0);
+  jt_scan("48-bit CLEAR", mb_tlm_pkg::jtag_word(mb_tlm_pkg::JTAG_OP_NOP, 16'h0, 32'h0, 1'b1), 48,
+          outcome);
+  check(outcome == mb_tlm_pkg::UPD_BAD_SCAN, $sformatf("model: 48-bit CLEAR %s", outcome.name()));
+  jt_scan("write with the sticky busy", write_word, mb_tlm_pkg::JTAG_ACCESS_LEN, outcome);
+  check(outcome == mb_tlm_pkg::UPD_DROPPED, $sformatf("model: write %s", outcome.name()));
+  jtag.idle(40);
+  rd_check(JT_IRQ_EN, 32'h0000_0005, '1, "write dropped by the sticky busy");
+  jt_scan("CLEAR", mb_tlm_pkg::jtag_word(mb_tlm_pkg::JTAG_OP_NOP, 16'h0, 32'h0, 1'b1),
+          mb_tlm_pkg::JTAG_ACCESS_LEN, outcome);
+  jt_scan("write result after CLEAR", nop_word, mb_tlm_pkg::JTAG_ACCESS_LEN, outcome);
   wr(JT_IRQ_EN, 32'h0);
   check_flt("scan rules");
 endtask
@@ -929,4 +950,85 @@ task automatic test_jtag_guards();
   wr(REG_STATUS, 32'h0000_00FF);
   owner_check("guards");
   check_flt("guards");
+endtask
+
+// READS ACROSS A WARM RESET
+// rst_n falls in cycle m from the request toggle. The read fails when the
+// freeze covers its copy edge or its bus cycle, and otherwise returns the
+// value from before the reset.
+task automatic test_jtag_warm_read();
+  jt_begin_locked_phase();
+  for (int m = 1; m <= 6; m++) begin
+    int unsigned update_index;
+    longint unsigned toggle_cycle;
+    logic [31:0] value;
+    bit fails;
+    string what;
+    mb_tlm_pkg::jtag_update_t outcome;
+    what = $sformatf("read of IRQ_EN, rst_n in cycle %0d", m);
+    value = 32'(8'($urandom | 1));
+    wr(JT_IRQ_EN, value);
+    fails = jt_model.warm_fails(m, jt_model.bus_cycle());
+    update_index = jtag.updates + 1;
+    fork
+      jt_request_marked(what, mb_tlm_pkg::jtag_word(mb_tlm_pkg::JTAG_OP_READ, JT_IRQ_EN, 32'h0),
+                        outcome);
+      begin
+        wait (jtag.request_of == update_index);
+        toggle_cycle = cycle;
+        jt_in_cycle(toggle_cycle, m);
+        rst_n = 1'b0;
+        clocks(6);
+        @(negedge clk);
+        rst_n = 1'b1;
+      end
+    join
+    tlm.warm_reset();
+    clocks(8);
+    jt_result(what, fails, fails ? 32'h0 : value);
+    rd_check(JT_IRQ_EN, 32'h0, '1, {what, ": register after the reset"});
+  end
+  check_flt("reads across a warm reset");
+endtask
+
+// TCK STOPPED ON THE UPDATE EDGE
+// The request toggle flips at the rising edge after the update, so with
+// tck stopped right after the update the clk side never sees the request.
+task automatic test_jtag_tck_commit();
+  mb_tlm_pkg::jtag_update_t outcome;
+  logic [48:0] captured;
+
+  jt_begin(50.0);
+  wr(JT_IRQ_EN, 32'h0);
+  jtag.access_scan(mb_tlm_pkg::jtag_word(mb_tlm_pkg::JTAG_OP_WRITE, JT_IRQ_EN, 32'h0000_0069),
+                   mb_tlm_pkg::JTAG_ACCESS_LEN, captured);
+  jt_compare("write before the stop", captured, jt_model.capture());
+  outcome = jt_model.update(mb_tlm_pkg::jtag_word(mb_tlm_pkg::JTAG_OP_WRITE, JT_IRQ_EN, 32'h0000_0069),
+                            mb_tlm_pkg::JTAG_ACCESS_LEN);
+  check(jtag.request_of != jtag.updates, "toggle edge before the stop");
+  clocks(200);
+  rd_check(JT_IRQ_EN, 32'h0, '1, "write with tck stopped after its update");
+  jtag.idle(1);
+  check(jtag.request_of == jtag.updates, "no toggle edge after the stop");
+  clocks(12);
+  rd_check(JT_IRQ_EN, 32'h0000_0069, '1, "write after the toggle edge");
+  jt_result("write after the toggle edge", 1'b0);
+
+  // SW_PORT names the port of the latest run after it ends, up to a warm reset
+  engines_setup();
+  arb = new(BUILD);
+  wr(IMG_BASE_REG, 32'h0);
+  wr(IMG_LEN_REG, IMG_LONG);
+  jt_sw_key("JTAG image", MB_TGT_IMG);
+  clocks(4);
+  rd_check(REG_STATUS, (32'h1 << ST_SW_BUSY) | (32'h1 << JT_ST_SW_PORT), 32'h0012_0000,
+           "JTAG image: SW_BUSY and SW_PORT");
+  jt_key(MB_TGT_IMG, KEY_STOP);
+  arb.stop();
+  jt_stopped("JTAG image");
+  rd_check(REG_STATUS, 32'h1 << JT_ST_SW_PORT, 32'h0012_00FF, "STATUS after the JTAG image");
+  warm_reset(6, 40);
+  tlm.sw_port = 1'b0;
+  rd_check(REG_STATUS, 32'h0, 32'h0012_00FF, "STATUS after the warm reset");
+  check_flt("tck stopped on the update edge");
 endtask
