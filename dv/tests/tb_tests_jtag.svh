@@ -34,5 +34,6 @@ task automatic run_test_jtag(input string name, output bit found);
     `TB_TEST(jtag_guards)
     `TB_TEST(jtag_warm_read)
     `TB_TEST(jtag_tck_commit)
+    `TB_TEST(jtag_key_mode)
   join
 endtask

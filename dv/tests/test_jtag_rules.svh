@@ -1032,3 +1032,71 @@ task automatic test_jtag_tck_commit();
   rd_check(REG_STATUS, 32'h0, 32'h0012_00FF, "STATUS after the warm reset");
   check_flt("tck stopped on the update edge");
 endtask
+
+// MODE OF A JTAG KEY
+// jt_attach(tck_ns): the debugger takes the port after a power-on reset
+// that another set-up made
+task automatic jt_attach(input real tck_ns);
+  if (jt_model == null) jt_model = new(BUILD);
+  jtag.free_run = 1'b0;
+  jtag.set_unlock(1'b1);
+  jt_model.power_on_reset();
+  jt_measure_clk();
+  jtag.set_clock(tck_ns);
+  jtag.lost();
+  jtag.five_tms();
+  jtag.test_reset();
+  jt_model.test_reset();
+  clocks(4);
+endtask
+
+// jt_mem_run(what, transparent): a March keyed from JTAG with RUN_CTRL.MODE
+task automatic jt_mem_run(input string what, input bit transparent);
+  longint unsigned took;
+  for (int m = 0; m < MB_NMEM; m++) mem_destructive[m] = !transparent && mem_model.mem_en[m];
+  wr(REG_STATUS, 32'h0000_00FF);
+  tlm.reg_status = '0;
+  jt_key(MB_TGT_MBIST, MB_KEY_START, {5'd0, transparent});
+  mem_wait_idle(mem_model.run_ops() + mem_model.run_slack() + 20_000, what, took);
+  figure({what, "_cycles"}, took);
+  tlm.reg_status[ST_SW_DONE] = 1'b1;
+  if (mem_model.status != MB_ST_PASS) tlm.reg_status[ST_SW_FAIL] = 1'b1;
+  mem_model.events(tlm);
+  rd_check(REG_STATUS, 32'(tlm.reg_status) | (32'h1 << JT_ST_SW_PORT), 32'h0012_00FF,
+           {what, ": STATUS"});
+endtask
+
+task automatic test_jtag_key_mode();
+  int m;
+  logic [31:0] data;
+  mem_begin();
+  jt_attach(50.0);
+  if (BUILD == 1) begin
+    // no transparent mode in the small build: a configuration error
+    mem_write_config();
+    mem_model.run_transparent(0, 0, 16);
+    jt_mem_run("transparent_small", 1'b1);
+    mem_check_result("transparent_small");
+  end else begin
+    m = 7;
+    mem_fill_random(m);
+    mem_stuck(m, 12'h021, 44, ~mem_sb[m][12'h021][44]);
+    wr(MBI_TR_MEM, m);
+    wr(MBI_TR_ADDR, 12'h010);
+    wr(MBI_TR_WORDS, 64);
+    mem_model.run_transparent(m, 12'h010, 64);
+    jt_mem_run("transparent_stuck", 1'b1);
+    mem_check_result("transparent_stuck");
+    rd_check(MBI_TR_NEXT, 32'h050, '1, "TR_NEXT after a failing run");
+    mem_compare_macro(m, "transparent_stuck");
+  end
+
+  // FAULT_INS of a self-check keyed from JTAG
+  wr(REG_STATUS, 32'h0000_00FF);
+  jt_wr(REG_SELFCHK, {27'd0, 1'b1, MB_KEY_START}, "self-check with fault insertion");
+  clocks(mb_tlm_pkg::LB_SELFCHK_CYCLES + 8);
+  rd_check(REG_STATUS, 32'h0000_0030 | (32'h1 << JT_ST_SW_PORT), 32'h0013_00FC,
+           "self-check with fault insertion: STATUS");
+  rd(FLT_STATUS, data);
+  check_eq("self-check with fault insertion: SELFCHK source", 32'(data[MB_SRC_SELFCHK]), 32'd1);
+endtask
