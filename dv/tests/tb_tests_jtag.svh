@@ -35,5 +35,6 @@ task automatic run_test_jtag(input string name, output bit found);
     `TB_TEST(jtag_warm_read)
     `TB_TEST(jtag_tck_commit)
     `TB_TEST(jtag_key_mode)
+    `TB_TEST(jtag_bank_race)
   join
 endtask

@@ -1100,3 +1100,110 @@ task automatic test_jtag_key_mode();
   rd(FLT_STATUS, data);
   check_eq("self-check with fault insertion: SELFCHK source", 32'(data[MB_SRC_SELFCHK]), 32'd1);
 endtask
+
+// BANK CLEAR AND POST KEY FROM THE TWO PORTS IN NEIGHBOURING CYCLES
+// The bank is either cleared and then begins the test, or begins it and is
+// then cleared. Both leave PREV at zero; they differ in RUN.NUMBER and
+// RUN.PORT. As the key moves later against the clear, the outcome may
+// switch once from the second to the first, and never back.
+typedef enum int {
+  JT_BANK_CLEAR_FIRST,
+  JT_BANK_START_FIRST,
+  JT_BANK_TORN
+} jt_bank_order_t;
+
+task automatic jt_bank_race_trial(input int offset, input bit apb_key, output jt_bank_order_t order);
+  mb_tlm_pkg::jtag_update_t outcome;
+  logic [31:0] key_word;
+  logic [31:0] clear_word;
+  logic [31:0] run;
+  logic [31:0] prev;
+  logic [31:0] data;
+  logic [1:0] key_port;
+  logic err;
+  bit done;
+  bit zero_rest;
+  int apb_cycle;
+  int unsigned update_index;
+  longint unsigned toggle_cycle;
+  string what;
+
+  what = $sformatf("%s POST key, %s bank clear, APB access %0d cycles from the JTAG bus cycle",
+                   apb_key ? "APB" : "JTAG", apb_key ? "JTAG" : "APB", offset);
+  key_word = {24'd0, MB_TGT_POST, MB_KEY_START};
+  clear_word = {28'd0, MB_KEY_START};
+  key_port = apb_key ? mb_tlm_pkg::PORT_APB : mb_tlm_pkg::PORT_JTAG;
+  apb_cycle = mb_tlm_pkg::JTAG_BUS_CYCLE + offset;
+
+  jt_begin_locked_phase();
+  engines_setup();
+  tlm.stg_en = 5'b00000;
+  seq_configure();
+  post_start_key();
+  tlm.post();
+  wait_post_done(200, done);
+  check(done, {what, ": first POST did not finish"});
+  tlm.stg_en = 5'b00001;
+  seq_configure();
+
+  update_index = jtag.updates + 1;
+  fork
+    jt_request_marked(what, mb_tlm_pkg::jtag_word(mb_tlm_pkg::JTAG_OP_WRITE, apb_key ? REG_BANK_CLR :
+                                                  REG_RUN_CTRL, apb_key ? clear_word : key_word),
+                      outcome);
+    begin
+      wait (jtag.request_of == update_index);
+      toggle_cycle = cycle;
+      @(negedge clk);
+      while (cycle < toggle_cycle + apb_cycle - 2) @(negedge clk);
+      if (apb_key) apb.write_err(REG_RUN_CTRL, key_word, PROT_PRIV, err);
+      else apb.write_err(REG_BANK_CLR, clear_word, PROT_PRIV, err);
+      check(err === 1'b0, {what, ": PSLVERR"});
+    end
+  join
+  jt_result(what, 1'b0);
+
+  rd(REG_RUN, run);
+  rd(REG_PREV_RUN, prev);
+  zero_rest = 1'b1;
+  for (int s = 0; s < MB_NUM_STAGES; s++) begin
+    rd(REG_PREV_STAGE0 + 16'(4 * s), data);
+    if (data != 0) zero_rest = 1'b0;
+  end
+  rd(REG_FIRST, data);
+  if (data != 0) zero_rest = 1'b0;
+  rd(REG_ABORT, data);
+  if (data != 0) zero_rest = 1'b0;
+  if (run[16] !== 1'b1 || (prev & 32'h0300_FFFF) != 0 || !zero_rest) order = JT_BANK_TORN;
+  else if (run[15:0] == 16'd1 && run[25:24] == key_port) order = JT_BANK_CLEAR_FIRST;
+  else if (run[15:0] == 16'd0 && run[25:24] == 2'd0) order = JT_BANK_START_FIRST;
+  else order = JT_BANK_TORN;
+  note($sformatf("%s: RUN 0x%08h, PREV_RUN 0x%08h, %s", what, run, prev, order.name()));
+  check(order != JT_BANK_TORN, $sformatf("%s: bank neither cleared before nor after the start",
+                                         what));
+endtask
+
+task automatic test_jtag_bank_race();
+  jt_bank_order_t order;
+  jt_bank_order_t first;
+  jt_bank_order_t last;
+  jt_bank_order_t previous;
+  int switches;
+  for (int variant = 0; variant < 2; variant++) begin
+    // four cycles either way put the APB access clear of both orders
+    first = (variant == 0) ? JT_BANK_START_FIRST : JT_BANK_CLEAR_FIRST;
+    last = (variant == 0) ? JT_BANK_CLEAR_FIRST : JT_BANK_START_FIRST;
+    switches = 0;
+    previous = first;
+    for (int offset = -4; offset <= 4; offset++) begin
+      jt_bank_race_trial(offset, variant == 0, order);
+      if (offset == -4) check(order == first, $sformatf("variant %0d: %s at offset -4", variant,
+                                                        order.name()));
+      if (offset == 4) check(order == last, $sformatf("variant %0d: %s at offset 4", variant,
+                                                      order.name()));
+      if (order != previous) switches++;
+      previous = order;
+    end
+    check(switches == 1, $sformatf("variant %0d: order changed %0d times", variant, switches));
+  end
+endtask
