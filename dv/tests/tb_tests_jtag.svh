@@ -36,5 +36,6 @@ task automatic run_test_jtag(input string name, output bit found);
     `TB_TEST(jtag_tck_commit)
     `TB_TEST(jtag_key_mode)
     `TB_TEST(jtag_bank_race)
+    `TB_TEST(jtag_sched_owner)
   join
 endtask

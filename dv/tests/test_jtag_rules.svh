@@ -1207,3 +1207,50 @@ task automatic test_jtag_bank_race();
     check(switches == 1, $sformatf("variant %0d: order changed %0d times", variant, switches));
   end
 endtask
+
+// SCHEDULER ENABLE AND THE OWNER PORT
+// An enabled scheduler owns no software run, so the other port may start
+// an image run. Once that run is active, the scheduler enable from the
+// first port is refused like any other key.
+task automatic test_jtag_sched_owner();
+  mb_tlm_pkg::arb_outcome_t outcome;
+  logic [31:0] sched_on;
+
+  jt_begin(50.0);
+  engines_setup();
+  arb = new(BUILD);
+  wr(IMG_BASE_REG, 32'h0);
+  wr(IMG_LEN_REG, IMG_LONG);
+  wr(REG_STATUS, 32'h0000_00FF);
+  sched_on = (BUILD == 0) ? (32'h1 << ST_SCHED_ON) : 32'h0;
+
+  outcome = arb.key(MB_TGT_SCHED, 1'b0);
+  check(outcome == ((BUILD == 0) ? mb_tlm_pkg::ARB_GRANTED : mb_tlm_pkg::ARB_IGNORED),
+        $sformatf("scheduler enable: model %s", outcome.name()));
+  run_key(MB_TGT_SCHED);
+  clocks(4);
+  rd_check(REG_STATUS, sched_on, 32'h0016_00FF, "scheduler enabled from APB");
+
+  jt_sw_key("JTAG image with the scheduler on", MB_TGT_IMG);
+  clocks(4);
+  rd_check(REG_STATUS, sched_on | (32'h1 << ST_SW_BUSY) | (32'h1 << JT_ST_SW_PORT), 32'h0016_00FF,
+           "JTAG image with the scheduler on");
+  owner_check("JTAG image with the scheduler on");
+
+  check(arb.key(MB_TGT_SCHED, 1'b0) == mb_tlm_pkg::ARB_REFUSED, "APB scheduler enable: model grants");
+  tlm.flt_event(MB_SRC_BUSY, MB_CODE_BUSY, 8'(MB_TGT_SCHED));
+  run_key(MB_TGT_SCHED);
+  clocks(4);
+  rd_check(REG_STATUS, sched_on | (32'h1 << ST_SW_BUSY) | (32'h1 << ST_BUSY_REFUSED) |
+           (32'h1 << JT_ST_SW_PORT), 32'h0016_00FF, "APB scheduler enable refused");
+  check_flt("APB scheduler enable refused");
+
+  // a stop from APB ends the run and the scheduler
+  run_key(MB_TGT_IMG, KEY_STOP);
+  arb.stop();
+  jt_stopped("stop from APB");
+  rd_check(REG_STATUS, 32'h1 << JT_ST_SW_PORT, 32'h0016_00FF, "after the stop");
+  wr(FLT_STATUS, 32'h1 << MB_SRC_BUSY);
+  tlm.flt_clear(16'h1 << MB_SRC_BUSY);
+  check_flt("scheduler owner");
+endtask
