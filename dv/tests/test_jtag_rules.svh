@@ -390,12 +390,22 @@ task automatic jt_por_trial(input string what, input bit pattern[$]);
 endtask
 
 task automatic test_jtag_por_release();
-
+  logic out;
   bit early[$];
   bit late[$];
   early = '{1'b1, 1'b0, 1'b1, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0};
   late = '{1'b1, 1'b1, 1'b0, 1'b1, 1'b0, 1'b0};
   jt_begin(100.0);
+
+  // tck running while rst_ret_n is low moves nothing
+  jtag.check_en = 1'b0;
+  rst_ret_n = 1'b0;
+  rst_n = 1'b0;
+  foreach (late[i]) jtag.tick(late[i], 1'b0, out);
+  #1;
+  check_eq("tdo_en_o with tck running in the power-on reset", 32'(tdo_en), 32'd0);
+  check_eq("tdo_o with tck running in the power-on reset", 32'(tdo), 32'd0);
+
   jt_por_trial("release not before the third edge", early);
   jt_por_trial("release not after the third edge", late);
   jt_rd_check(REG_ID, jt_id_value(), "access after the trials");
@@ -667,6 +677,17 @@ task automatic jt_frozen_key_trial(input int m);
              '1, {what, ": ABORT"});
     rd_check(REG_PREV_RUN, 32'(number_before) | mb_tlm_pkg::port_field(mb_tlm_pkg::PORT_APB), '1,
              {what, ": PREV_RUN"});
+
+    // the next POST moves the recovered set and its port into PREV
+    tlm.stg_en = 5'b00000;
+    seq_configure();
+    run_key(MB_TGT_POST);
+    wait_post_done(200, done);
+    check(done, {what, ": POST after the recovery did not finish"});
+    rd_check(REG_RUN, {6'd0, mb_tlm_pkg::PORT_APB, 8'd0, number_before + 16'd2}, 32'h0301_FFFF,
+             {what, ": RUN of the next POST"});
+    rd_check(REG_PREV_RUN, 32'(number_before + 1) | mb_tlm_pkg::port_field(mb_tlm_pkg::PORT_JTAG),
+             '1, {what, ": PREV_RUN of the next POST"});
   end else begin
     tlm.warm_reset();
     check_bank({what, ": start dropped"});
