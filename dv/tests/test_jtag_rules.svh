@@ -969,6 +969,21 @@ task automatic test_jtag_guards();
   jt_wr(JT_ROWS0, ~rows & JT_ROWS_MASK, "ROWS0 after the load");
   jt_rd_check(JT_ROWS0, ~rows & JT_ROWS_MASK, "ROWS0 written after the load");
   wr(REG_STATUS, 32'h0000_00FF);
+
+  // a target above the repair load from the owner port is ignored
+  check(arb.key(4'd9, 1'b1) == mb_tlm_pkg::ARB_IGNORED, "target 9: model does not ignore it");
+  jt_key(4'd9);
+  wr(IMG_BASE_REG, 32'h0);
+  wr(IMG_LEN_REG, IMG_LONG);
+  jt_sw_key("JTAG image", MB_TGT_IMG);
+  check(arb.key(4'd9, 1'b1) == mb_tlm_pkg::ARB_IGNORED, "target 9 beside the image: model");
+  jt_key(4'd9);
+  clocks(4);
+  rd_check(REG_STATUS, (32'h1 << ST_SW_BUSY) | (32'h1 << JT_ST_SW_PORT), 32'h0013_00FF,
+           "target 9 from the owner port");
+  jt_key(MB_TGT_IMG, KEY_STOP);
+  arb.stop();
+  jt_stopped("JTAG image");
   owner_check("guards");
   check_flt("guards");
 endtask
