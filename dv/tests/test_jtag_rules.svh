@@ -309,10 +309,25 @@ endtask
 // FLAGS OF THE TCK SIDE ACROSS RESETS
 task automatic test_jtag_warm_flags();
   logic [48:0] nop_word;
+  logic [127:0] captured;
+  logic [4:0] unused;
   mb_tlm_pkg::jtag_update_t outcome;
 
   jt_begin(50.0);
   nop_word = mb_tlm_pkg::jtag_word(mb_tlm_pkg::JTAG_OP_NOP, 16'h0, 32'h0);
+
+  // IDCODE and BYPASS with rst_n held low
+  @(negedge clk);
+  rst_n = 1'b0;
+  jt_check_idcode("rst_n low");
+  jtag.scan_ir(mb_tlm_pkg::JTAG_IR_BYPASS, unused);
+  jtag.scan_dr(128'h6, 4, captured);
+  check_eq("BYPASS with rst_n low", 32'(captured[3:0]), 32'hC);
+  jtag.five_tms();
+  @(negedge clk);
+  rst_n = 1'b1;
+  tlm.warm_reset();
+  clocks(12);
 
   // a read acknowledged before the warm reset and captured after it
   jt_request("read before the warm reset", mb_tlm_pkg::JTAG_OP_READ, REG_ID);
@@ -1289,4 +1304,63 @@ task automatic test_jtag_sched_owner();
   wr(FLT_STATUS, 32'h1 << MB_SRC_BUSY);
   tlm.flt_clear(16'h1 << MB_SRC_BUSY);
   check_flt("scheduler owner");
+endtask
+
+// SOFTWARE KEY AT THE END OF A WARM RESET
+// rst_n rises in cycle r from the request toggle, so the freeze falls
+// after cycle r + 3. For r up to 0 the copy edge is free of the freeze, and
+// the key reaches mb_seq in cycle 7, a cycle after the strap is sampled
+// (the first cycle of the bank reporting ready, two after the freeze
+// falls), so it is granted. The image registers were reset with the block,
+// so the run ends at once on its configuration check. For r of 1 the copy
+// edge is frozen and the key is lost with the failed access.
+task automatic jt_release_key_trial(input int rise);
+  mb_tlm_pkg::jtag_update_t outcome;
+  int unsigned update_index;
+  logic [31:0] data;
+  bit fails;
+  string what;
+
+  what = $sformatf("JTAG image key, rst_n rises in cycle %0d", rise);
+  fails = jt_model.warm_release_fails(rise);
+  wr(REG_STATUS, 32'h0000_00FF);
+  update_index = jtag.updates + 1;
+  fork
+    jt_request_marked(what, mb_tlm_pkg::jtag_word(mb_tlm_pkg::JTAG_OP_WRITE, REG_RUN_CTRL,
+                                                  {24'd0, MB_TGT_IMG, MB_KEY_START}), outcome);
+    begin
+      wait (jtag.state == mb_tlm_pkg::TAP_SHIFT_DR && jtag.shift_count == 30);
+      @(negedge clk);
+      rst_n = 1'b0;
+      if (rise <= 0) begin
+        wait (jtag.state == mb_tlm_pkg::TAP_UPDATE_DR);
+        clocks(4 * (1 + mb_tlm_pkg::JTAG_TOGGLE_EDGES) - 1 + rise);
+        @(negedge clk);
+      end else begin
+        wait (jtag.request_of == update_index);
+        jt_in_cycle(cycle, rise);
+      end
+      rst_n = 1'b1;
+    end
+  join
+  tlm.warm_reset();
+  jt_result(what, fails);
+  clocks(40);
+  rd(REG_STATUS, data);
+  if (fails) begin
+    check_eq({what, ": STATUS"}, data & 32'h0013_00FF, 32'h0);
+  end else begin
+    check_eq({what, ": STATUS of a granted run"}, data & 32'h0013_00FF,
+             ST_SW_EVENTS | (32'h1 << JT_ST_SW_PORT));
+  end
+  rd(FLT_STATUS, data);
+  check_eq({what, ": BUSY event"}, 32'(data[MB_SRC_BUSY]), 32'd0);
+  check_eq({what, ": image configuration event"}, 32'(data[MB_SRC_IMG_CFG]), 32'(!fails));
+  wr(FLT_STATUS, 32'h0000_FFFF);
+endtask
+
+task automatic test_jtag_release_key();
+  jt_begin_locked_phase();
+  engines_setup();
+  for (int rise = -2; rise <= 1; rise++) jt_release_key_trial(rise);
 endtask
