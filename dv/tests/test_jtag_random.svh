@@ -371,7 +371,8 @@ task automatic jr_apb_master();
 endtask
 
 // jtag_apb_random: +JTAG_RATIO=N gives tck N clk periods at a fixed phase,
-// +JTAG_FREE a tck period that drifts against clk
+// +JTAG_FREE a tck period that drifts against clk, +JTAG_OSC clk on the
+// 16 MHz oscillator
 task automatic test_jtag_apb_random();
   int unsigned ratio;
   int unsigned count;
@@ -380,7 +381,7 @@ task automatic test_jtag_apb_random();
   if (!$value$plusargs("JTAG_RATIO=%d", ratio)) ratio = 2;
   if (!$value$plusargs("JTAG_ACCESSES=%d", count)) count = 400;
   free_phase = $test$plusargs("JTAG_FREE");
-  jt_begin(40.0);
+  jt_begin(40.0, -1.0, $test$plusargs("JTAG_OSC"));
   if (free_phase) jtag.set_clock(23.0 + 0.001 * $urandom_range(999));
   else jtag.set_clock(ratio * jt_clk_ns, jt_clk_ns / 4.0);
   jr_exact = !free_phase;
