@@ -1364,3 +1364,83 @@ task automatic test_jtag_release_key();
   engines_setup();
   for (int rise = -2; rise <= 1; rise++) jt_release_key_trial(rise);
 endtask
+
+// UPDATE AGAINST THE ARRIVING ACKNOWLEDGE
+// A write is held pending with clk stopped, and clk starts again a few tck
+// edges before the update edge of a second write, so the acknowledge of the
+// first reaches tck on either side of that edge. The second update is then
+// either accepted or refused with the sticky busy, and the register, the
+// next capture and the debugger's view must all tell the same story.
+task automatic jt_ack_race_trial(input int lead, output bit accepted);
+  mb_tlm_pkg::jtag_update_t outcome;
+  logic [48:0] captured;
+  logic [48:0] second;
+  logic [31:0] value;
+  logic [31:0] data;
+  int unsigned start;
+  string what;
+
+  what = $sformatf("clk restarted %0d tck edges before the update edge", lead);
+  value = $urandom;
+  wr(JT_RW_REG, ~value);
+  wr(JT_IRQ_EN, 32'h0);
+  @(negedge clk);
+  clk_stopped = 1'b1;
+  jt_request({what, ": first write"}, mb_tlm_pkg::JTAG_OP_WRITE, JT_IRQ_EN, 32'h0000_0011);
+  jtag.idle(8);
+
+  // Run-Test/Idle to Shift-DR, 49 shifts, then Exit1-DR and Update-DR
+  second = mb_tlm_pkg::jtag_word(mb_tlm_pkg::JTAG_OP_WRITE, JT_RW_REG, value);
+  start = jtag.ticks;
+  fork
+    begin
+      jtag.access_scan(second, mb_tlm_pkg::JTAG_ACCESS_LEN, captured);
+    end
+    begin
+      wait (jtag.ticks == start + 3 + 49 + 2 - lead);
+      clk_stopped = 1'b0;
+    end
+  join
+  jt_compare({what, ": capture of the second write"}, captured, jt_model.capture());
+  jt_wait_ack();
+  clocks(20);
+  jt_wait_ack();
+  rd(JT_RW_REG, data);
+  accepted = (data == value);
+  check(data == value || data == ~value, {what, ": register torn"});
+  rd_check(JT_IRQ_EN, 32'h0000_0011, '1, {what, ": first write"});
+
+  // the model takes the second update on the side the register shows
+  if (accepted) begin
+    jt_model.complete(1'b0);
+    outcome = jt_model.update(second, mb_tlm_pkg::JTAG_ACCESS_LEN);
+    jt_model.complete(1'b0);
+  end else begin
+    outcome = jt_model.update(second, mb_tlm_pkg::JTAG_ACCESS_LEN);
+    jt_model.complete(1'b0);
+  end
+  note($sformatf("%s: %s", what, outcome.name()));
+  jt_scan({what, ": next capture"}, mb_tlm_pkg::jtag_word(mb_tlm_pkg::JTAG_OP_NOP, 16'h0, 32'h0, 1'b1),
+          mb_tlm_pkg::JTAG_ACCESS_LEN, outcome);
+  jt_scan({what, ": after CLEAR"}, mb_tlm_pkg::jtag_word(mb_tlm_pkg::JTAG_OP_NOP, 16'h0, 32'h0),
+          mb_tlm_pkg::JTAG_ACCESS_LEN, outcome);
+endtask
+
+task automatic test_jtag_ack_race();
+  int accepted_count;
+  int refused_count;
+  bit accepted;
+  jt_begin(20.0);
+  jtag.instruction(mb_tlm_pkg::JTAG_IR_ACCESS);
+  accepted_count = 0;
+  refused_count = 0;
+  for (int lead = 0; lead <= 16; lead++) begin
+    jt_ack_race_trial(lead, accepted);
+    if (accepted) accepted_count++;
+    else refused_count++;
+  end
+  figure("second_update_accepted", accepted_count);
+  figure("second_update_refused", refused_count);
+  check(accepted_count != 0 && refused_count != 0, "the sweep did not reach both sides");
+  check_flt("acknowledge race");
+endtask
