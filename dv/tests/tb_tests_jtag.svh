@@ -39,5 +39,6 @@ task automatic run_test_jtag(input string name, output bit found);
     `TB_TEST(jtag_sched_owner)
     `TB_TEST(jtag_release_key)
     `TB_TEST(jtag_ack_race)
+    `TB_TEST(jtag_capture_race)
   join
 endtask

@@ -1444,3 +1444,60 @@ task automatic test_jtag_ack_race();
   check(accepted_count != 0 && refused_count != 0, "the sweep did not reach both sides");
   check_flt("acknowledge race");
 endtask
+
+// CAPTURE AGAINST THE ARRIVING ACKNOWLEDGE
+// A read is held pending with clk stopped, and clk starts again a few tck
+// edges before the capture edge. The capture shows busy with zero data, or
+// ok with the read data, and never a mix of the two.
+task automatic test_jtag_capture_race();
+  int busy_count;
+  int ok_count;
+  jt_begin(20.0);
+  jtag.instruction(mb_tlm_pkg::JTAG_IR_ACCESS);
+  busy_count = 0;
+  ok_count = 0;
+  for (int lead = -4; lead <= 12; lead++) begin
+    logic [48:0] captured;
+    logic [48:0] expected;
+    logic [48:0] nop_word;
+    int unsigned start;
+    string what;
+    mb_tlm_pkg::jtag_update_t outcome;
+    what = $sformatf("clk restarted %0d tck edges before the capture edge", lead);
+    nop_word = mb_tlm_pkg::jtag_word(mb_tlm_pkg::JTAG_OP_NOP, 16'h0, 32'h0);
+    @(negedge clk);
+    clk_stopped = 1'b1;
+    jt_request({what, ": read"}, mb_tlm_pkg::JTAG_OP_READ, REG_ID);
+
+    // 20 idle clocks, Select-DR-Scan, Capture-DR: the 23rd edge captures
+    start = jtag.ticks;
+    fork
+      begin
+        jtag.idle(20);
+        jtag.access_scan(nop_word, mb_tlm_pkg::JTAG_ACCESS_LEN, captured);
+      end
+      begin
+        wait (jtag.ticks == start + 23 - lead);
+        clk_stopped = 1'b0;
+      end
+    join
+    expected = jt_model.capture();
+    if (captured[1:0] === mb_tlm_pkg::JTAG_BUSY) begin
+      busy_count++;
+      jt_compare({what, ": busy capture"}, captured, expected);
+      outcome = jt_model.update(nop_word, mb_tlm_pkg::JTAG_ACCESS_LEN);
+      jt_wait_ack();
+      jt_model.complete(1'b0, jt_id_value());
+      jt_scan({what, ": next capture"}, nop_word, mb_tlm_pkg::JTAG_ACCESS_LEN, outcome);
+    end else begin
+      ok_count++;
+      jt_model.complete(1'b0, jt_id_value());
+      jt_compare({what, ": ok capture"}, captured, jt_model.capture());
+      outcome = jt_model.update(nop_word, mb_tlm_pkg::JTAG_ACCESS_LEN);
+    end
+  end
+  figure("captures_busy", busy_count);
+  figure("captures_ok", ok_count);
+  check(busy_count != 0 && ok_count != 0, "the sweep did not reach both sides");
+  check_flt("capture race");
+endtask
