@@ -1154,9 +1154,9 @@ endtask
 
 // BANK CLEAR AND POST KEY FROM THE TWO PORTS IN NEIGHBOURING CYCLES
 // The bank is either cleared and then begins the test, or begins it and is
-// then cleared. Both leave PREV at zero; they differ in RUN.NUMBER and
-// RUN.PORT. As the key moves later against the clear, the outcome may
-// switch once from the second to the first, and never back.
+// then cleared. Both leave PREV at zero, and they differ in RUN.NUMBER and
+// RUN.PORT. As the APB access moves later against the JTAG bus cycle, the
+// outcome switches once and never back.
 typedef enum int {
   JT_BANK_CLEAR_FIRST,
   JT_BANK_START_FIRST,
