@@ -431,11 +431,9 @@ Three changes cut the compile of the models:
 - The Verilator runtime objects are compiled once and copied into every
   model.
 
-We ran ``.ci/run`` on clean clones of the same commit. On all 8 cores,
-beside one job at the lowest priority, it passed in 13 minutes. On cores 0 and 1 (two jobs) it passed in
-48 minutes, while other jobs used the other six cores, and a six-job run
-on those cores passed in 36 minutes at a load of about 20. The CPU times
-below are those of the two-job run.
+We ran ``.ci/run`` on clean clones of the same commit. Alone on the 8
+cores it passed in 13 minutes, and on cores 0 and 1 (two jobs) in 49
+minutes. The CPU times below are those of the eight-job run.
 
 .. list-table::
    :header-rows: 1
@@ -444,35 +442,35 @@ below are those of the two-job run.
    * - Step
      - Runs
      - CPU
-   * - Verilation and compile of the 10 models and the runtime
-     - 11
-     - 2,276 s
-   * - Verilator runs of the list
-     - 334
-     - 2,449 s
-   * - Verilator unit runs
+   * - Verilation and compile of the 12 models and the runtime
      - 13
-     - 119 s
+     - 1,976 s
+   * - Verilator runs of the list
+     - 404
+     - 3,034 s
+   * - Verilator unit runs
+     - 15
+     - 95 s
    * - Four-state runs of the list and of the unit benches
-     - 45
+     - 55
      - 122 s
    * - ``list``, ``lint``, ``elab`` and ``lint-tb``
      - 4
-     - 274 s
+     - 241 s
    * - ``budget``, ``formal``, ``formal-sim`` and ``mutants``
-     - 53
-     - 378 s
+     - 61
+     - 290 s
    * - Coverage report
      - 1
-     - 9 s
+     - 12 s
    * - Sum
-     - 461
-     - 5,627 s (94 min)
+     - 553
+     - 5,770 s (96 min)
 
-The compile of the two ``tb_top`` models is the longest chain, 957 s and
-827 s of CPU with their verilation. The longest runs are ``lint-tb``
-(258 s), ``rep_cut_supply`` of the large build (234 s) and
-``lbist_post`` of the large build on 200-flop chains (181 s).
+The compile of the two ``tb_top`` models is the longest chain, 769 s and
+638 s of CPU with their verilation. The longest runs are ``lint-tb``
+(232 s), ``rep_cut_supply`` of the large build (180 s) and
+``lbist_post`` of the large build on 200-flop chains (138 s).
 
 Results
 ~~~~~~~

@@ -507,8 +507,9 @@ paths of its held fields.
        cycle after it sees the toggle. A request that meets the
        synchronized ``trst_n_i`` or a warm reset at its copy edge ends
        failed, and one copied before completes or fails as a whole.
-     - ``jtag_reset_sweep``, ``jtag_reset_traffic``, the proof
-       ``tap``
+     - ``jtag_reset_sweep``, ``jtag_reset_traffic``,
+       ``jtag_por_pending``, ``jtag_warm_read``, ``jtag_warm_flags``, the
+       proof ``tap``
    * - JT2
      - ``clk`` stops for the fallback and the debugger updates twice. The
        toggle flips back, neither operation is done, and the debugger
@@ -517,7 +518,8 @@ paths of its held fields.
      - An update while the previous access is pending changes neither
        the toggle nor a field. It sets a sticky busy that only the
        ``CLEAR`` bit removes.
-     - ``jtag_clk_stopped``, the TAP unit testbench
+     - ``jtag_clk_stopped``, ``jtag_ack_race``, ``jtag_capture_race``,
+       ``jtag_scan_rules``, the TAP unit testbench
    * - JT3
      - The debugger recovers with five TMS-high clocks from Shift-DR, and
        Update-DR performs a privileged write of shifted capture bits, for
@@ -526,7 +528,8 @@ paths of its held fields.
      - Update acts only when exactly 49 bits were shifted since
        Capture-DR, and a no-operation exists. Any other count performs
        nothing and reports failed at the next capture.
-     - ``jtag_bad_scan``, the TAP unit testbench
+     - ``jtag_bad_scan``, ``jtag_scan_rules``, ``jtag_opcodes``, the TAP
+       unit testbench
    * - JT4
      - The CPU and a debugger run software tests at once and share one set
        of done, fail and refused bits, so each reads or clears the other's
@@ -535,7 +538,8 @@ paths of its held fields.
      - One port owns software runs at a time. A keyed start from the
        other port while a software run or self-check is active is refused
        with BUSY. ``STATUS.SW_PORT`` and ``RUN.PORT`` name the port.
-     - ``jtag_owner``, ``jtag_targets``
+     - ``jtag_owner``, ``jtag_targets``, ``jtag_key_port``,
+       ``jtag_owner_race``, ``jtag_sched_owner``, ``jtag_bank_race``
    * - JT5
      - ``trst_n_i`` falls just before the ``tck_i`` edge that accepts an
        update. The held fields load with an enable decoded from flops
