@@ -521,8 +521,10 @@ one ``done_o`` answers every taken start.
 Register load
 ~~~~~~~~~~~~~
 
-A write marks the register as changed. The ``clk`` side sends changed
-registers one at a time, lowest offset first, as a word carrying the
+A write marks the register as changed. A write that lands during a stage
+run is marked only at the end of the run, and until then the load uses the
+value from before the run, CTRL.HOLD included. The ``clk`` side sends
+changed registers one at a time, lowest offset first, as a word carrying the
 offset, the value and a commit flag. The flag is set when no other change
 is waiting and CTRL.HOLD is 0. The core stages each word as it arrives and
 commits all staged words together at the first boundary at which a word

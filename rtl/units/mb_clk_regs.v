@@ -65,6 +65,9 @@ module mb_clk_regs #(
   localparam [31:0] MASK_EXP = 32'h0000_7FFF;
   localparam [31:0] MASK_BAND = 32'h0FFF_0FFF;
   localparam [31:0] MASK_TMO = 32'h0FFF_0FFF;
+  localparam [NREG*32-1:0] WORD_MASKS = {
+    {NCLK{MASK_TMO, MASK_BAND, MASK_EXP, MASK_CFG}}, MASK_CTRL
+  };
   localparam [11:0] OFS_CTRL = 12'h000;
   localparam [11:0] OFS_STATUS = 12'h004;
   localparam [11:0] OFS_RESULT = 12'h008;
@@ -113,7 +116,6 @@ module mb_clk_regs #(
   wire                 reg_in_clk;
   reg  [REG_IDX_W-1:0] reg_widx;
   reg                  reg_whit;
-  reg  [         31:0] reg_wmask;
 
   assign reg_blk = rb_addr_i[7:5];
   assign reg_slot = rb_addr_i[4:2];
@@ -121,35 +123,35 @@ module mb_clk_regs #(
       (reg_blk != 3'd0) && (reg_blk <= NCLK_N);
 
   always @(*) begin
-    reg_whit  = 1'b0;
-    reg_widx  = {REG_IDX_W{1'b0}};
-    reg_wmask = MASK_CTRL;
+    reg_whit = 1'b0;
+    reg_widx = {REG_IDX_W{1'b0}};
     if (rb_addr_i == OFS_CTRL) begin
       reg_whit = 1'b1;
     end else if (reg_in_clk && (reg_slot < OFS_STATE)) begin
       reg_whit = 1'b1;
       reg_widx = {reg_blk[2:0] - 3'd1, reg_slot[1:0]} + 5'd1;
-      case (reg_slot[1:0])
-        2'd0:    reg_wmask = MASK_CFG;
-        2'd1:    reg_wmask = MASK_EXP;
-        2'd2:    reg_wmask = MASK_BAND;
-        default: reg_wmask = MASK_TMO;
-      endcase
     end
   end
 
   // REGISTERS AND LOAD
+  // Writes in a busy cycle are held until done and reg_core_q keeps the
+  // older words meanwhile, because the core must not take them into the run.
   reg  [  NREG*32-1:0] reg_word_q;
+  reg  [  NREG*32-1:0] reg_word_d;
+  reg  [  NREG*32-1:0] reg_core_q;  // words bound for the core
   reg  [     NREG-1:0] reg_dirty_q;
-  reg  [     NREG-1:0] reg_dirty_set;
+  reg  [     NREG-1:0] reg_held_q;  // written during the run
+  reg  [     NREG-1:0] reg_written;
   reg  [     NREG-1:0] reg_dirty_clr;
   reg  [REG_IDX_W-1:0] reg_load_idx;
   reg  [         31:0] reg_load_word;
   wire                 reg_write;
+  wire                 reg_hold;
   wire                 reg_load_send;
   wire                 reg_load_last;
 
   assign reg_write = rb_sel_i && rb_wr_i && reg_whit;
+  assign reg_hold  = busy_o && !done_o;
 
   always @(*) begin
     reg_load_idx  = {REG_IDX_W{1'b0}};
@@ -157,40 +159,55 @@ module mb_clk_regs #(
     for (r = NREG - 1; r >= 0; r = r - 1) begin
       if (reg_dirty_q[r]) begin
         reg_load_idx  = r[REG_IDX_W-1:0];
-        reg_load_word = reg_word_q[r*32+:32];
+        reg_load_word = reg_core_q[r*32+:32];
       end
     end
     reg_dirty_clr = {NREG{1'b0}};
-    reg_dirty_set = {NREG{1'b0}};
+    reg_written   = {NREG{1'b0}};
+    reg_word_d    = reg_word_q;
     for (r = 0; r < NREG; r = r + 1) begin
       reg_dirty_clr[r] = reg_load_send && (reg_load_idx == r[REG_IDX_W-1:0]);
-      reg_dirty_set[r] = reg_write && (reg_widx == r[REG_IDX_W-1:0]);
+      reg_written[r]   = reg_write && (reg_widx == r[REG_IDX_W-1:0]);
+      if (reg_written[r]) begin
+        reg_word_d[r*32+:32] = rb_wdata_i & WORD_MASKS[r*32+:32];
+      end
     end
   end
 
   assign reg_load_send = (reg_dirty_q != {NREG{1'b0}}) && load_ready_i && reg_chan_up;
   // CTRL.HOLD keeps the core from committing until software clears it
-  assign reg_load_last = ((reg_dirty_q & ~reg_dirty_clr) == {NREG{1'b0}}) && !reg_word_q[31];
+  assign reg_load_last = ((reg_dirty_q & ~reg_dirty_clr) == {NREG{1'b0}}) && !reg_core_q[31];
   assign load_valid_o  = reg_load_send;
   assign load_data_o   = {reg_load_last, reg_load_idx, reg_load_word};
 
   always @(posedge clk or negedge rst_clk_n) begin
     if (!rst_clk_n) begin
       reg_word_q    <= DEF_WORDS;
+      reg_core_q    <= DEF_WORDS;
       reg_dirty_q   <= {NREG{1'b0}};
+      reg_held_q    <= {NREG{1'b0}};
       reg_chan_up_q <= 1'b0;
     end else begin
       reg_chan_up_q <= reg_chan_up;
-      for (r = 0; r < NREG; r = r + 1) begin
-        if (reg_dirty_set[r]) begin
-          reg_word_q[r*32+:32] <= rb_wdata_i & reg_wmask;
-        end
+      reg_word_q    <= reg_word_d;
+      if (!reg_hold) begin
+        reg_core_q <= reg_word_d;
       end
+
+      // held writes join the changed words in the done cycle
+      if (reg_hold) begin
+        reg_held_q <= reg_held_q | reg_written;
+      end else begin
+        reg_held_q <= {NREG{1'b0}};
+      end
+
       // either side may have lost its settings, so everything is sent again
       if (reg_chan_up && !reg_chan_up_q) begin
         reg_dirty_q <= {NREG{1'b1}};
+      end else if (reg_hold) begin
+        reg_dirty_q <= reg_dirty_q & ~reg_dirty_clr;
       end else begin
-        reg_dirty_q <= (reg_dirty_q & ~reg_dirty_clr) | reg_dirty_set;
+        reg_dirty_q <= (reg_dirty_q & ~reg_dirty_clr) | reg_written | reg_held_q;
       end
     end
   end
@@ -370,7 +387,7 @@ module mb_clk_regs #(
       rd_data = reg_word_q[31:0];
     end else if (rb_addr_i == OFS_STATUS) begin
       rd_data[0]        = busy_o;
-      rd_data[1]        = (reg_dirty_q != {NREG{1'b0}}) || !load_ready_i;
+      rd_data[1]        = ((reg_dirty_q | reg_held_q) != {NREG{1'b0}}) || !load_ready_i;
       rd_data[2]        = sts_fallback_q;
       rd_data[3]        = sts_fatal_q;
       rd_data[8+:NCLK]  = rd_passed;
