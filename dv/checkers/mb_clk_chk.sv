@@ -1,30 +1,37 @@
 // Handshake and invariant assertions of the clock monitor.
 module mb_clk_chk #(
-    parameter int NCLK = 4
+    parameter int NCLK = 4,
+    parameter int NREG = 1 + 4 * NCLK
 ) (
-    input logic            clk,
-    input logic            rst_clk_n,
-    input logic            clk_ref,
-    input logic            rst_ref_n,
-    input logic            rst_ret_ref_n,
-    input logic            start_i,
-    input logic            abort_i,
-    input logic            busy_o,
-    input logic            done_o,
-    input logic [    22:0] result_o,
-    input logic [     2:0] flt_evt_o,
-    input logic [     2:0] flt_cause_o,
-    input logic            clk_fatal_ref_o,
-    input logic            fallback_req_o,
-    input logic [NCLK-1:0] mon_is_fail,
-    input logic [NCLK-1:0] mon_is_busy,
-    input logic [     2:0] core_run_q,
-    input logic            core_commit,
-    input logic            src_fail,
-    input logic            src_mon,
-    input logic            sticky
+    input logic               clk,
+    input logic               rst_clk_n,
+    input logic               clk_ref,
+    input logic               rst_ref_n,
+    input logic               rst_ret_ref_n,
+    input logic               start_i,
+    input logic               abort_i,
+    input logic               busy_o,
+    input logic               done_o,
+    input logic [       22:0] result_o,
+    input logic [        2:0] flt_evt_o,
+    input logic [        2:0] flt_cause_o,
+    input logic               clk_fatal_ref_o,
+    input logic               fallback_req_o,
+    input logic [   NCLK-1:0] mon_is_fail,
+    input logic [   NCLK-1:0] mon_is_busy,
+    input logic [        2:0] core_run_q,
+    input logic               core_commit,
+    input logic               src_fail,
+    input logic               src_mon,
+    input logic               sticky,
+    input logic               load_send,
+    input logic [       37:0] load_data,
+    input logic               start_sent,
+    input logic [NREG*32-1:0] reg_word_q,
+    input logic               load_arrive
 );
 
+  localparam logic [2:0] RUN_IDLE = 3'd0;
   localparam logic [2:0] RUN_VALID = 3'd2;
   localparam logic [2:0] RUN_ACTIVE = 3'd3;
   localparam logic [2:0] ST_PASS = 3'd1;
@@ -49,6 +56,39 @@ module mb_clk_chk #(
   a_result_status :
   assert property (@(posedge clk) disable iff (!rst_clk_n)
       done_o |-> (result_o[22:20] >= ST_PASS) && (result_o[22:20] <= ST_ABORTED));
+
+  // REGISTER LOAD
+  // A run loads the words as they were in its first busy cycle, so a write
+  // in a busy cycle reaches the core only after done.
+  logic               busy_q;
+  logic [NREG*32-1:0] run_words_q;
+  logic [NREG*32-1:0] run_words;
+  logic [       31:0] load_word;
+  logic [        4:0] load_idx;
+
+  always_ff @(posedge clk or negedge rst_clk_n) begin
+    if (!rst_clk_n) begin
+      busy_q <= 1'b0;
+    end else begin
+      busy_q <= busy_o;
+      if (busy_o && !busy_q) run_words_q <= reg_word_q;
+    end
+  end
+
+  assign run_words = (busy_o && !busy_q) ? reg_word_q : run_words_q;
+  assign load_word = load_data[31:0];
+  assign load_idx  = load_data[36:32];
+
+  a_load_word_idle :
+  assert property (@(posedge clk) disable iff (!rst_clk_n)
+      load_send && !busy_o |-> load_word == reg_word_q[load_idx*32+:32]);
+
+  a_load_word_run :
+  assert property (@(posedge clk) disable iff (!rst_clk_n)
+      load_send && busy_o |-> load_word == run_words[load_idx*32+:32]);
+
+  a_no_word_after_start :
+  assert property (@(posedge clk) disable iff (!rst_clk_n) load_send |-> !start_sent);
 
   // FAULT EVENTS
   a_cause_with_fail_evt :
@@ -114,6 +154,10 @@ module mb_clk_chk #(
   a_no_commit_in_run :
   assert property (@(posedge clk_ref) disable iff (ref_in_reset)
       core_commit |-> (core_run_q != RUN_VALID) && (core_run_q != RUN_ACTIVE));
+
+  a_no_word_in_run :
+  assert property (@(posedge clk_ref) disable iff (ref_in_reset)
+      load_arrive |-> (core_run_q == RUN_IDLE));
 
   // COVERAGE
   c_abort_while_busy :
@@ -209,7 +253,8 @@ module mb_clk_cnt_chk #(
 endmodule
 
 bind mb_clk mb_clk_chk #(
-    .NCLK(NCLK)
+    .NCLK(NCLK),
+    .NREG(NREG)
 ) u_mb_clk_chk (
     .clk            (clk),
     .rst_clk_n      (rst_clk_n),
@@ -231,7 +276,12 @@ bind mb_clk mb_clk_chk #(
     .core_commit    (u_core.core_commit),
     .src_fail       (u_core.core_src_fail),
     .src_mon        (u_core.core_src_mon),
-    .sticky         (u_core.core_sticky_q)
+    .sticky         (u_core.core_sticky_q),
+    .load_send      (u_regs.load_valid_o),
+    .load_data      (u_regs.load_data_o),
+    .start_sent     (u_regs.eng_sent_q),
+    .reg_word_q     (u_regs.reg_word_q),
+    .load_arrive    (u_core.load_valid_i)
 );
 
 bind mb_clk_xing mb_clk_xing_chk #(
