@@ -381,12 +381,22 @@ class mb_tlm_lbist;
       if (group == 1) span_known = 1'b0;
       for (int s = first_seg; s < 4 && !stop; s++) begin
         if (!mask[s]) continue;
+        if (seg_count[s] == 0 || seg_start[s] + seg_count[s] > LB_NREC) begin
+          cfg_fail();
+          stop = 1'b1;
+          break;
+        end
         foreach (doms[i]) lane_owner[doms[i]] = owner;
         for (int k = (s == first_seg) ? first_int : 0; k < seg_count[s] && !stop; k++) begin
           int r;
           int lmax;
           int shift;
           r = seg_start[s] + k;
+          if (rec_patterns(r) == 0) begin
+            cfg_fail();
+            stop = 1'b1;
+            break;
+          end
           lmax = 0;
           foreach (doms[i]) if (chain_len[doms[i]] > lmax) lmax = chain_len[doms[i]];
           shift = rec_lp(r) ? 2 * lmax : lmax;
@@ -461,6 +471,12 @@ class mb_tlm_lbist;
     end
   endfunction
 
+  // cfg_fail(): a segment or record refused in mid-run, through the exit path
+  function void cfg_fail();
+    result = {MB_ST_FAIL, MB_UNIT_LBIST, MB_CODE_LB_CFG, 8'h00};
+    source = MB_SRC_LOGIC_CFG;
+  endfunction
+
   // Fault insertion hits the first compare of the run, which is the lowest domain at
   // the first segment end.
   function bit first_compare_pending();
@@ -530,18 +546,29 @@ class mb_tlm_lbist;
   endfunction
 
   // exit_abort(rise, leave): an abort rising at the engine in cycle rise, in a
-  // run that leaves for its exit path in cycle leave on its own. The run
-  // leaves at the earlier of the two and reports ABORTED if the abort rises
-  // before its done cycle, unless it has already failed. Returns the cycle
-  // the exit path starts from.
+  // run that leaves for its exit path in cycle leave on its own. A run that
+  // fails finds its failure in that same cycle. The run leaves at the earlier
+  // of the two and reports ABORTED if the abort rises before its done cycle,
+  // unless it has failed by then. Returns the cycle the exit path starts from.
   function longint exit_abort(longint rise, longint leave);
     longint from;
     from = (rise < leave) ? rise : leave;
-    if (rise < from + exit_done() && result[22:20] == MB_ST_PASS) begin
+    if (rise < leave || (rise < leave + exit_done() && result[22:20] == MB_ST_PASS)) begin
       result = {MB_ST_ABORTED, MB_UNIT_LBIST, MB_CODE_NONE, 8'h00};
       source = -1;
     end
     return from;
+  endfunction
+
+  // exit_timeout(expire, leave): the run timeout running out in cycle expire,
+  // in a run that fails on its own in cycle leave. The count ends when the
+  // run leaves, so the failure of that cycle stands. Returns the cycle the
+  // exit path starts from.
+  function longint exit_timeout(longint expire, longint leave);
+    if (expire >= leave) return leave;
+    result = {MB_ST_FAIL, MB_UNIT_LBIST, MB_CODE_LB_TIMEOUT, 8'h00};
+    source = MB_SRC_LOGIC;
+    return expire;
   endfunction
 
 endclass
