@@ -806,6 +806,30 @@ scheduler tests is because the small build has no scheduler.
        whole run. Both builds
      - Logic self-test, Runs and Timeline; Internal interfaces, Engine
        handshake
+   * - ``lbist_fail_stop``
+     - Two software runs of one domain that fail on their own: a record of
+       zero patterns after a record of two, on chains programmed to 6
+       flops, and the isolation timeout of a domain that never
+       acknowledges. A whole run dates the failing cycle, and the stop
+       key's abort is swept from six cycles before it to four after.
+       Before it the run ends ABORTED with no fault event, and from it on
+       with its own failure (``MB_CODE_LB_CFG`` on ``MB_SRC_LOGIC_CFG``, or
+       ``MB_CODE_LB_ISO_TO`` with the domain on ``MB_SRC_LOGIC``) and that
+       event alone. At every point ``RESULT`` must be one row of the
+       results table, and the fault counts, ``FIRST`` and ``err_n_o`` must
+       agree with it. The exit path and ``irq_o`` on ``SW_DONE`` are dated
+       from the leave. Both builds
+     - Logic self-test, Runs and Results and fault events; Internal
+       interfaces, Engine handshake
+   * - ``lbist_fail_timeout``
+     - The two runs of ``lbist_fail_stop`` with ``TIMEOUT`` swept so that
+       the run timeout runs out from six cycles before the failing cycle
+       to four after. An early timeout dates the count against
+       ``iso_req_o``, the same in both runs. Before the failing cycle the
+       run fails with ``MB_CODE_LB_TIMEOUT``, item 0 and its
+       ``MB_SRC_LOGIC`` event alone, and from it on with its own failure.
+       Both builds
+     - Logic self-test, Runs and Results and fault events
    * - ``sup_abort_point``
      - A SUP stage of one rail with an ADC answering in 8 cycles, stopped
        by a key whose abort reaches mb_sup in every cycle from six cycles

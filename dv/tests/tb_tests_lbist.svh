@@ -30,5 +30,7 @@ task automatic run_test_lbist(input string name, output bit found);
     `TB_TEST(lbist_rts_withdraw)
     `TB_TEST(lbist_post_stop)
     `TB_TEST(lbist_exit_stop)
+    `TB_TEST(lbist_fail_stop)
+    `TB_TEST(lbist_fail_timeout)
   join
 endtask

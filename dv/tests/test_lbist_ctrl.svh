@@ -437,3 +437,366 @@ task automatic test_lbist_exit_stop();
   check_eq("stops that gave ABORTED", aborted, lbt.exit_done() - first);
   check(err_n === 1'b1, "err_n_o asserted by a stopped run");
 endtask
+
+// FAILURE IN THE CYCLE OF A STOP OR RUN TIMEOUT
+// Two runs fail on their own, one on a record of zero patterns and one on
+// the isolation timeout. The stop key's abort, or the run timeout, is swept
+// across the failing cycle. Before it the run ends ABORTED or on the run
+// timeout, and from it on with its own failure and that failure's event
+// alone.
+localparam int LBF_CHAIN = 6;  // programmed chain length of the zero-record runs
+localparam int LBF_ISO_TIMEOUT = 60;
+localparam int LBF_BEFORE = 6;
+localparam int LBF_AFTER = 4;
+localparam int LBF_COUNT_EARLY = -3;  // run timeout count against iso_req_o
+localparam int LBF_COUNT_LATE = 2;
+localparam int LBF_ISO_SLACK = 3;  // isolation timeout against iso_req_o, either way
+
+// lbf_flt_fresh(): an empty fault collector and model, so each point counts its own events
+task automatic lbf_flt_fresh();
+  wr(FLT_STATUS, 32'h0000_FFFF);
+  wr(FLT_CTRL, 32'h1);
+  wr(FLT_FIRST, 32'h8000_0000);
+  tlm.flt_clear(16'hFFFF);
+  foreach (tlm.flt_count[i]) tlm.flt_count[i] = 0;
+  tlm.flt_first[31] = 1'b0;
+endtask
+
+task automatic lbf_count(input int source, output int count);
+  logic [31:0] data;
+  rd(FLT_COUNT0 + 16'(4 * (source / 4)), data);
+  count = int'(data[8*(source%4)+:8]);
+endtask
+
+// lbf_check_single(what): RESULT is one row of the results table, and only
+// that row's source has counted, once for a failure and never otherwise
+task automatic lbf_check_single(input string what);
+  logic [31:0] result;
+  logic [31:0] first;
+  logic [ 2:0] status;
+  logic [ 7:0] code;
+  logic [ 7:0] item;
+  int source;
+  int logic_events;
+  int cfg_events;
+  bit row;
+
+  rd(LBT_RESULT, result);
+  rd(FLT_FIRST, first);
+  lbf_count(MB_SRC_LOGIC, logic_events);
+  lbf_count(MB_SRC_LOGIC_CFG, cfg_events);
+  status = result[22:20];
+  code = result[15:8];
+  item = result[7:0];
+  case (code)
+    MB_CODE_NONE: row = (status == MB_ST_PASS || status == MB_ST_ABORTED) && item == 8'd0;
+    MB_CODE_LB_TIMEOUT, MB_CODE_LB_CFG: row = status == MB_ST_FAIL && item == 8'd0;
+    MB_CODE_LB_ISO_TO: row = status == MB_ST_FAIL && item < 8'(MB_NDOM);
+    default: row = 1'b0;
+  endcase
+  check(row, $sformatf("%s: RESULT 0x%06h is no row of the results table", what, result));
+
+  source = (code == MB_CODE_LB_CFG) ? MB_SRC_LOGIC_CFG : MB_SRC_LOGIC;
+  check_eq({what, ": MB_SRC_LOGIC events beside RESULT"}, logic_events,
+           32'(status == MB_ST_FAIL && source == MB_SRC_LOGIC));
+  check_eq({what, ": MB_SRC_LOGIC_CFG events beside RESULT"}, cfg_events,
+           32'(status == MB_ST_FAIL && source == MB_SRC_LOGIC_CFG));
+  if (status == MB_ST_FAIL)
+    check_eq({what, ": flt FIRST beside RESULT"}, first, {1'b1, 7'h00, item, code, 4'h0, 4'(source)});
+endtask
+
+task automatic lbf_wait(input string what);
+  bit done;
+  lbt_wait_status(ST_SW_DONE, 2_000, done);
+  check(done, {what, ": software run did not finish"});
+  clocks(LBT_DONE_TO_IRQ);
+endtask
+
+// lbf_judge(what, from, irq_after): irq_o dated from the leave, the result and its events
+task automatic lbf_judge(input string what, input longint from, input longint irq_after);
+  check_eq({what, ": leave to irq_o"}, 32'(lbt_irq_rise - from), 32'(irq_after));
+  lbt_check_result(what);
+  lbf_check_single(what);
+  lbt_check_events(what);
+endtask
+
+// ZERO-PATTERN RECORD
+// Segment 0 holds records of 2, 0 and 2 patterns, so the run leaves with
+// MB_CODE_LB_CFG at the start of record 1. The programmed chains are
+// shorter than the testbench's, which does no harm because the run never
+// reaches a segment compare.
+task automatic lbf_zero_setup(input int dom);
+  int patterns[3] = '{2, 0, 2};
+  lbt_setup(lbt_case_name("short"));
+
+  // A short MIN_ACT lets err_n_o rise again between the points.
+  wr(FLT_MIN_ACT, 32'd1);
+  wr(REG_IRQ_EN, 32'h1 << ST_SW_DONE);
+  lbt.chain_len[dom] = LBF_CHAIN;
+  lbt.mask_sw = 4'b0001;
+  lbt.seg_start[0] = 0;
+  lbt.seg_count[0] = 3;
+  for (int r = 0; r < 3; r++) lbt.rec[r] = {lbt.rec[r][25:16], 16'(patterns[r])};
+  lbt_program();
+  lbt_set_domains(4'(1 << dom));
+  stop_key_calibrate();
+endtask
+
+task automatic lbf_zero_start(input string what, input int dom, input longint clamp_to_leave,
+                              output longint leave);
+  longint start;
+  lbf_flt_fresh();
+  lbt_irq_rise = -1;
+  lbt_sw_start('0);
+  start = cycle;
+  while (lbt_clamp_rise[dom] < 0 && cycle - start < 2_000) @(posedge clk);
+  check(lbt_clamp_rise[dom] >= 0, {what, ": domain never clamped"});
+  leave = lbt_clamp_rise[dom] + clamp_to_leave;
+endtask
+
+// lbf_zero_judge(what, dom, from): the whole exit path, with its domain reset
+task automatic lbf_zero_judge(input string what, input int dom, input longint from);
+  lbt_check_exit(what, dom);
+  check_eq({what, ": leave to the exit reset"}, 32'(lbt_rst_fall[dom] - from),
+           mb_tlm_pkg::LB_EXIT_SCAN_OFF);
+  lbf_judge(what, from, lbt.exit_done() + LBT_DONE_TO_IRQ);
+endtask
+
+// lbf_zero_reference(dom, iso_to_leave, clamp_to_leave): a whole run dates its failing cycle
+task automatic lbf_zero_reference(input int dom, output longint iso_to_leave,
+                                  output longint clamp_to_leave);
+  longint leave;
+  lbf_zero_start("zero record reference", dom, 0, leave);
+  check_eq("model: record of zero patterns", lbt.result[15:8], MB_CODE_LB_CFG);
+  lbf_wait("zero record reference");
+  leave = lbt_rst_fall[dom] - mb_tlm_pkg::LB_EXIT_SCAN_OFF;
+  iso_to_leave = leave - lbt_iso_rise[dom];
+  clamp_to_leave = leave - lbt_clamp_rise[dom];
+  figure("lbist_fail_zero_record_iso_to_leave", iso_to_leave);
+  lbt_check_ports("zero record reference", '{dom});
+  lbf_zero_judge("zero record reference", dom, leave);
+endtask
+
+// ISOLATION TIMEOUT
+// The domain never acknowledges, so every exit only withdraws the request.
+// An early stop measures that exit from the leave to iso_req_o low and to
+// irq_o. Done follows the leave alike for every cause, so irq_o dates the
+// failing cycle of a whole run. The isolation timeout withdraws its request
+// on a date of its own, which the whole run gives.
+typedef struct {
+  longint iso_to_leave;
+  longint iso_low;  // leave of the engine to iso_req_o low
+  longint fail_iso_low;  // the same for the isolation timeout's own exit
+  longint irq_after;
+} lbf_iso_dates_t;
+
+task automatic lbf_iso_setup(input int dom);
+  lbt_setup(lbt_case_name("short"));
+  wr(FLT_MIN_ACT, 32'd1);
+  wr(REG_IRQ_EN, 32'h1 << ST_SW_DONE);
+  lbt.iso_timeout = LBF_ISO_TIMEOUT;
+  lbt_program_run();
+  lbt_set_domains(4'(1 << dom));
+  lbt_ack_never[dom] = 1'b1;
+  lbt_reset_excuse[dom] = 1'b1;
+  stop_key_calibrate();
+endtask
+
+task automatic lbf_iso_end(input int dom);
+  lbt_ack_never[dom] = 1'b0;
+  lbt_reset_excuse[dom] = 1'b0;
+  clocks(8);
+  check(iso_req[dom] === 1'b0 && clamp[dom] === 1'b0, "isolation left up after the sweeps");
+endtask
+
+task automatic lbf_iso_start(input string what, input int dom, input longint iso_to_leave,
+                             output longint leave);
+  longint start;
+  lbf_flt_fresh();
+  lbt_irq_rise = -1;
+  lbt_sw_start('0);
+  lbt.result = {MB_ST_FAIL, MB_UNIT_LBIST, MB_CODE_LB_ISO_TO, 8'(dom)};
+  lbt.source = MB_SRC_LOGIC;
+  start = cycle;
+  while (lbt_iso_rise[dom] < 0 && cycle - start < 200) @(posedge clk);
+  check(lbt_iso_rise[dom] >= 0, {what, ": no isolation request"});
+  leave = lbt_iso_rise[dom] + iso_to_leave;
+endtask
+
+// lbf_iso_judge(what, dom, from, leave, dates): a withdrawal alone, and the
+// result. The isolation timeout withdraws the request on its own date even
+// in a run that has already left, so the earlier of the two dates holds.
+task automatic lbf_iso_judge(input string what, input int dom, input longint from,
+                             input longint leave, input lbf_iso_dates_t dates);
+  longint iso_fall;
+  iso_fall = from + dates.iso_low;
+  if (leave + dates.fail_iso_low < iso_fall) iso_fall = leave + dates.fail_iso_low;
+  check(lbt_clamp_rise[dom] < 0 && lbt_rst_pulses[dom] == 0, {what, ": domain clamped or reset"});
+  check_eq({what, ": leave to iso_req_o low"}, 32'(lbt_iso_fall[dom] - from), 32'(iso_fall - from));
+  lbf_judge(what, from, dates.irq_after);
+endtask
+
+// lbf_iso_reference(dom, dates): an early stop, then a whole run
+task automatic lbf_iso_reference(input int dom, output lbf_iso_dates_t dates);
+  string what;
+  longint leave;
+  longint rise;
+
+  what = "isolation early stop";
+  lbf_iso_start(what, dom, LBF_ISO_TIMEOUT, leave);
+  rise = lbt_iso_rise[dom] + LBF_ISO_TIMEOUT / 2;
+  stop_key_at(MB_TGT_LBIST, rise, what);
+  lbf_wait(what);
+  void'(lbt.exit_abort(rise, leave));
+  dates.iso_low = lbt_iso_fall[dom] - rise;
+  dates.irq_after = lbt_irq_rise - rise;
+  dates.fail_iso_low = dates.iso_low;
+  figure("lbist_fail_withdraw_to_iso_low", dates.iso_low);
+  figure("lbist_fail_withdraw_to_irq", dates.irq_after);
+  lbf_iso_judge(what, dom, rise, leave, dates);
+
+  what = "isolation reference";
+  lbf_iso_start(what, dom, LBF_ISO_TIMEOUT, leave);
+  lbf_wait(what);
+  leave = lbt_irq_rise - dates.irq_after;
+  dates.iso_to_leave = leave - lbt_iso_rise[dom];
+  dates.fail_iso_low = lbt_iso_fall[dom] - leave;
+  figure("lbist_fail_iso_to_leave", dates.iso_to_leave);
+  figure("lbist_fail_iso_timeout_to_iso_low", dates.fail_iso_low);
+  check(dates.iso_to_leave >= LBF_ISO_TIMEOUT - LBF_ISO_SLACK &&
+          dates.iso_to_leave <= LBF_ISO_TIMEOUT + LBF_ISO_SLACK, $sformatf(
+        "%s: failed %0d cycles after iso_req_o, ISO_TIMEOUT %0d", what, dates.iso_to_leave,
+        LBF_ISO_TIMEOUT));
+  lbf_iso_judge(what, dom, leave, leave, dates);
+endtask
+
+// Stop key across the failing cycle of both runs
+task automatic test_lbist_fail_stop();
+  int dom;
+  int failed;
+  longint iso_to_leave;
+  longint clamp_to_leave;
+  lbf_iso_dates_t dates;
+
+  // zero-pattern record
+  dom = (BUILD == 1) ? 0 : 2;
+  lbf_zero_setup(dom);
+  lbf_zero_reference(dom, iso_to_leave, clamp_to_leave);
+  failed = 0;
+  for (int offset = -LBF_BEFORE; offset <= LBF_AFTER; offset++) begin
+    string what;
+    longint leave;
+    longint rise;
+    longint from;
+    what = $sformatf("zero record, abort %0d cycles after the failing cycle", offset);
+    lbf_zero_start(what, dom, clamp_to_leave, leave);
+    rise = leave + offset;
+    stop_key_at(MB_TGT_LBIST, rise, what);
+    lbf_wait(what);
+    from = lbt.exit_abort(rise, leave);
+    if (lbt.result[22:20] == MB_ST_FAIL) failed++;
+    lbf_zero_judge(what, dom, from);
+  end
+  check_eq("zero record: stops that kept the failure", failed, LBF_AFTER + 1);
+
+  // isolation timeout
+  dom = (BUILD == 1) ? 0 : 3;
+  lbf_iso_setup(dom);
+  lbf_iso_reference(dom, dates);
+  failed = 0;
+  for (int offset = -LBF_BEFORE; offset <= LBF_AFTER; offset++) begin
+    string what;
+    longint leave;
+    longint rise;
+    longint from;
+    what = $sformatf("isolation timeout, abort %0d cycles after the failing cycle", offset);
+    lbf_iso_start(what, dom, dates.iso_to_leave, leave);
+    rise = leave + offset;
+    stop_key_at(MB_TGT_LBIST, rise, what);
+    lbf_wait(what);
+    from = lbt.exit_abort(rise, leave);
+    if (lbt.result[22:20] == MB_ST_FAIL) failed++;
+    lbf_iso_judge(what, dom, from, leave, dates);
+  end
+  check_eq("isolation timeout: stops that kept the failure", failed, LBF_AFTER + 1);
+  lbf_iso_end(dom);
+endtask
+
+// Run timeout across the failing cycle of both runs. A timeout that runs
+// out well before it dates the count against iso_req_o.
+task automatic test_lbist_fail_timeout();
+  int dom;
+  int failed;
+  int count_zero;
+  int count_iso;
+  int at;
+  int early;
+  longint iso_to_leave;
+  longint clamp_to_leave;
+  lbf_iso_dates_t dates;
+  longint leave;
+  string what;
+
+  // zero-pattern record
+  dom = (BUILD == 1) ? 0 : 2;
+  lbf_zero_setup(dom);
+  lbf_zero_reference(dom, iso_to_leave, clamp_to_leave);
+  what = "zero record, early timeout";
+  early = int'(iso_to_leave) / 2;
+  lbt.timeout = early;
+  wr(LBT_TIMEOUT, early);
+  lbf_zero_start(what, dom, clamp_to_leave, leave);
+  lbf_wait(what);
+  count_zero = int'(lbt_rst_fall[dom] - mb_tlm_pkg::LB_EXIT_SCAN_OFF - lbt_iso_rise[dom]) - early;
+  figure("lbist_fail_timeout_count_against_iso_req", count_zero);
+  check(count_zero >= LBF_COUNT_EARLY && count_zero <= LBF_COUNT_LATE, $sformatf(
+        "%s: timeout ran out %0d cycles off iso_req_o and TIMEOUT", what, count_zero));
+  lbf_zero_judge(what, dom, lbt.exit_timeout(lbt_iso_rise[dom] + early + count_zero, leave));
+
+  at = int'(iso_to_leave) - count_zero;
+  failed = 0;
+  for (int offset = -LBF_BEFORE; offset <= LBF_AFTER; offset++) begin
+    longint from;
+    what = $sformatf("zero record, timeout %0d cycles after the failing cycle", offset);
+    lbt.timeout = at + offset;
+    wr(LBT_TIMEOUT, lbt.timeout);
+    lbf_zero_start(what, dom, clamp_to_leave, leave);
+    lbf_wait(what);
+    from = lbt.exit_timeout(lbt_iso_rise[dom] + longint'(lbt.timeout) + count_zero, leave);
+    if (lbt.result[15:8] == MB_CODE_LB_CFG) failed++;
+    lbf_zero_judge(what, dom, from);
+  end
+  check_eq("zero record: timeouts that kept the failure", failed, LBF_AFTER + 1);
+
+  // isolation timeout
+  dom = (BUILD == 1) ? 0 : 3;
+  lbf_iso_setup(dom);
+  lbf_iso_reference(dom, dates);
+  what = "isolation, early timeout";
+  early = LBF_ISO_TIMEOUT / 2;
+  lbt.timeout = early;
+  wr(LBT_TIMEOUT, early);
+  lbf_iso_start(what, dom, dates.iso_to_leave, leave);
+  lbf_wait(what);
+  count_iso = int'(lbt_iso_fall[dom] - dates.iso_low - lbt_iso_rise[dom]) - early;
+  check_eq({what, ": timeout count against iso_req_o, as in the zero record run"}, count_iso,
+           count_zero);
+  lbf_iso_judge(what, dom, lbt.exit_timeout(lbt_iso_rise[dom] + early + count_iso, leave), leave,
+                dates);
+
+  at = int'(dates.iso_to_leave) - count_iso;
+  failed = 0;
+  for (int offset = -LBF_BEFORE; offset <= LBF_AFTER; offset++) begin
+    longint from;
+    what = $sformatf("isolation timeout, run timeout %0d cycles after the failing cycle", offset);
+    lbt.timeout = at + offset;
+    wr(LBT_TIMEOUT, lbt.timeout);
+    lbf_iso_start(what, dom, dates.iso_to_leave, leave);
+    lbf_wait(what);
+    from = lbt.exit_timeout(lbt_iso_rise[dom] + longint'(lbt.timeout) + count_iso, leave);
+    if (lbt.result[15:8] == MB_CODE_LB_ISO_TO) failed++;
+    lbf_iso_judge(what, dom, from, leave, dates);
+  end
+  check_eq("isolation timeout: run timeouts that kept the failure", failed, LBF_AFTER + 1);
+  lbf_iso_end(dom);
+endtask
