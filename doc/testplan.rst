@@ -1331,6 +1331,18 @@ with only the result and one macro's word beside it.
        Through a stuck link the same run fails with ``MB_CODE_MEM_CHAIN``
        and ``CHAIN_FAULT``. Both builds
      - Memory repair: Repair-load run, Window 10 registers
+   * - ``rep_load_bad_ucode``
+     - Repair-load runs with programmed microcode of one element with no
+       operation, and with an operation count of seven in the third
+       element. Each loads and updates every macro's word and passes with
+       ``MB_CODE_NONE``. No ``MB_SRC_MEM_CFG`` event is raised, so its
+       count, ``FIRST`` and ``irq_o`` with the source enabled stay as they
+       were, and ``err_n_o`` stays high. A software MBIST with the same
+       microcode fails with ``MB_CODE_MEM_CFG``, item 0xFF and one event, a
+       repair load after it still raises none, and the MEM stage of a POST
+       fails like the software run, with no load. Both builds
+     - Memory test: Run and result, Fault events; Memory repair:
+       Repair-load run
    * - ``rep_sw_writes``
      - ``STATUS.BUSY`` during a flow, and writes to ``ROWS``, ``COLS``
        and ``STATE`` during it are ignored and set ``WR_REFUSED``. After

@@ -23,6 +23,7 @@ task automatic run_test_repair(input string name, output bit found);
     `TB_TEST(rep_cut_supply)
     `TB_TEST(rep_fn_load)
     `TB_TEST(rep_load_run)
+    `TB_TEST(rep_load_bad_ucode)
     `TB_TEST(rep_sw_writes)
     `TB_TEST(rep_transparent)
     `TB_TEST(rep_irq)

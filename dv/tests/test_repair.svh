@@ -24,6 +24,7 @@ typedef enum int {
 int unsigned rep_updates_base;
 int unsigned rep_shifts_base;
 longint unsigned rep_ops_base[MB_NMEM];
+logic [15:0] rep_flt_irq_en = '0;  // IRQ_EN of the fault collector
 
 // SET-UP
 // The macros' latches have no reset, so every case starts them empty.
@@ -34,6 +35,7 @@ task automatic rep_begin();
   sram_clear_faults();
   for (int m = 0; m < MB_NMEM; m++) sram_rep_force(m, '0);
   rep_link_release();
+  rep_flt_irq_en = '0;
   rep_mark();
 endtask
 
@@ -188,7 +190,7 @@ task automatic rep_check(input string what);
           rep_shifts - rep_shifts_base, mem_model.shift_count));
   else
     check_eq({what, ": rep_shift_o cycles"}, rep_shifts - rep_shifts_base, mem_model.shift_count);
-  check_eq({what, ": irq_o"}, irq, mem_model.irq());
+  check_eq({what, ": irq_o"}, irq, mem_model.irq() || (tlm.flt_status & rep_flt_irq_en) != 0);
 endtask
 
 // rep_expect(what, m, state, word): one memory's solution as the case intends
@@ -1025,6 +1027,93 @@ task automatic test_rep_load_run();
   rep_check("load_run_chain");
   check_eq("load_run_chain: code", mem_model.code, MB_CODE_MEM_CHAIN);
   rep_link_clear();
+endtask
+
+// REPAIR LOAD WITH BAD MICROCODE
+// rep_bad_ucode_file(first): a repaired entry for every memory, rows from first
+task automatic rep_bad_ucode_file(input int first);
+  logic [31:0] state;
+  state = '0;
+  for (int m = 0; m < MB_NMEM; m++) begin
+    rep_write_entry(m, mb_tlm_pkg::rep_word(first + 7 * m, -1, (first + m) % 64, -1));
+    state[2*m+:2] = MB_REP_REPAIRED;
+  end
+  wr(REP_STATE, state);
+  mem_model.sw_write_state(state, 1'b0);
+endtask
+
+// rep_cfg_events(what, count): the MB_SRC_MEM_CFG count of the fault collector
+task automatic rep_cfg_events(input string what, input int count);
+  logic [31:0] data;
+  rd(FLT_COUNT0 + 16'(4 * (MB_SRC_MEM_CFG / 4)), data);
+  check_eq({what, ": MEM_CFG events"}, 32'(data[8*(MB_SRC_MEM_CFG%4)+:8]), count);
+endtask
+
+// rep_bad_ucode_load(what, events): a repair-load run that must load,
+// update and pass with no configuration event
+task automatic rep_bad_ucode_load(input string what, input int events);
+  check(!mem_model.program_valid(), {what, ": the microcode is meant to be bad"});
+  rep_load_run(what);
+  rep_check(what);
+  check_eq({what, ": result"}, mem_model.result_word(), {9'd0, MB_ST_PASS, MB_UNIT_MBIST, 16'd0});
+  check_eq({what, ": modelled updates"}, mem_model.updates, 1);
+  rep_cfg_events(what, events);
+endtask
+
+task automatic test_rep_load_bad_ucode();
+  rep_begin();
+  err_falls = 0;
+  rep_flt_irq_en = 16'h1 << MB_SRC_MEM_CFG;
+  wr(FLT_IRQ_EN, {16'd0, rep_flt_irq_en});
+  wr(FLT_FIRST, 32'h8000_0000);
+  tlm.flt_first[31] = 1'b0;
+  rep_bad_ucode_file(20);
+
+  // one element of no operation
+  mem_model.ucode_sel = 1'b1;
+  mem_model.ucode_len = 0;
+  mem_model.ucode[0] = 32'h0;
+  rep_config();
+  rep_bad_ucode_load("bad_ucode_empty", 0);
+
+  // an operation count of seven in the third element
+  mem_model.ucode_len = 2;
+  mem_model.ucode[0] = mb_tlm_pkg::mem_march_c_element(0);
+  mem_model.ucode[1] = mb_tlm_pkg::mem_march_c_element(1);
+  mem_model.ucode[2] = 32'h0001_7002;
+  rep_config();
+  rep_bad_ucode_file(100);
+  rep_bad_ucode_load("bad_ucode_seven", 0);
+
+  // the software March stops at its configuration check
+  rep_sw_run("bad_ucode_march");
+  rep_check("bad_ucode_march");
+  check_eq("bad_ucode_march: result", mem_model.result_word(), {
+           9'd0, MB_ST_FAIL, MB_UNIT_MBIST, MB_CODE_MEM_CFG, 8'hFF});
+  rep_cfg_events("bad_ucode_march", 1);
+  check_eq("bad_ucode_march: irq_o", irq, 1'b1);
+
+  // a load with the same program after it
+  wr(FLT_STATUS, 32'h1 << MB_SRC_MEM_CFG);
+  tlm.flt_clear(16'h1 << MB_SRC_MEM_CFG);
+  wr(FLT_FIRST, 32'h8000_0000);
+  tlm.flt_first[31] = 1'b0;
+  rep_bad_ucode_file(300);
+  rep_bad_ucode_load("bad_ucode_after_march", 1);
+
+  // The configuration check ends the MEM stage of a POST three cycles after
+  // its start, before the empty load, so no load runs and the file keeps its
+  // entries.
+  wr(REG_STATUS, 32'h0000_00FF);
+  tlm.reg_status = '0;
+  rep_log_clear();
+  rep_mark();
+  mem_post("bad_ucode_post");
+  rep_check("bad_ucode_post");
+  check_eq("bad_ucode_post: result", mem_model.result_word(), {
+           9'd0, MB_ST_FAIL, MB_UNIT_MBIST, MB_CODE_MEM_CFG, 8'hFF});
+  rep_cfg_events("bad_ucode_post", 2);
+  check_eq("bad_ucode_post: err_n_o falls", err_falls, 0);
 endtask
 
 // SOFTWARE WRITES TO THE FILE DURING AND AFTER A FLOW
