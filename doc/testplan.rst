@@ -556,6 +556,26 @@ scheduler tests is because the small build has no scheduler.
        every clock still off. The reference window then gives a passing
        stage. Both builds.
      - Clock monitor, Register load and Stage run; Sequencer, Stops
+   * - ``clk_busy_write``
+     - With clock 0 at 96 MHz, clock 1 at 48 MHz and CLK the only stage,
+       ``EXPECT1`` is written with 300 as soon as ``STATUS.BUSY`` reads 1.
+       In one run the core holds the start for the commit of a rewritten
+       ``BAND0``, and in the other six rewritten words still load ahead of
+       the start. The stage passes with no clock event, ``err_n_o`` high
+       and ``clk_degraded_o`` low. The new value is committed at the first
+       boundary after the run, so clock 1 fails its band at the evaluation
+       of the next window. Both builds.
+     - Clock monitor, Register load and Continuous monitoring; Interface
+       specification, Requests that meet
+   * - ``clk_busy_sweep``
+     - The write of ``clk_busy_write`` at other points while ``STATUS.BUSY``
+       reads 1: the first read of a start with nothing to load, two later
+       points of the loading, clock 0 and clock 1 in CHECK, two cycles
+       before the run ends in the core, and between that end and done.
+       ``TIMEOUT1`` with a ready timeout of 100 leaves the run passing too,
+       and clock 1 fails on it when it is checked again. A write in the
+       cycle of the key or of the start is not judged. Both builds.
+     - Clock monitor, Register load, Stage run and Continuous monitoring
    * - ``mem_post_pass``
      - MEM stage on clean memories, with functional traffic before, during
        and after the run on one memory per group. Both builds.

@@ -2,6 +2,7 @@
 `include "test_clk_hold.svh"
 `include "test_clk_abort.svh"
 `include "test_clk_xing.svh"
+`include "test_clk_busy.svh"
 
 // TEST SELECTION
 task automatic run_test_clk(input string name, output bit found);
@@ -26,5 +27,7 @@ task automatic run_test_clk(input string name, output bit found);
     `TB_TEST(clk_load)
     `TB_TEST(clk_held_stop)
     `TB_TEST(clk_abort_point)
+    `TB_TEST(clk_busy_write)
+    `TB_TEST(clk_busy_sweep)
   join
 endtask
