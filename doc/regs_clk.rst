@@ -112,7 +112,8 @@ STATUS
      - A CLK stage run is in progress (the engine's ``busy``)
    * - [1]
      - LOADING
-     - A register change has not yet been acknowledged by the core
+     - A register change has not yet been acknowledged by the core, a
+       write held until the end of a stage run included
    * - [2]
      - FALLBACK
      - Copy of ``fallback_req_o``
@@ -531,7 +532,9 @@ commits all staged words together at the first boundary at which a word
 with the flag has arrived and no stage run is active. A register written
 while its previous value is in flight is sent again. A write that lands
 during a stage run is therefore taken after the run, and never changes the
-configuration of a run in progress.
+configuration of a run in progress. A write lands during a stage run when
+STATUS.BUSY reads 1 in its cycle. A write in the cycle of the taken start,
+in which STATUS.BUSY still reads 0, belongs to the run.
 
 Writes that belong together (a new WINDOW with new EXPECT values, for
 example) should be made with HOLD set and finished by a write of CTRL with
@@ -540,9 +543,9 @@ ends at a commit boundary is not evaluated, because it was measured with
 the old settings. Loss detection is not interrupted.
 
 Each word takes about 4 R plus 3 C edges, and the commit waits for the next
-boundary, so after a write the core runs with the new value at most
-(changed words) × (4 R + 3 C) + WINDOW + 1 cycles later. STATUS.LOADING
-is high until the last word has been acknowledged. A start waits on
+boundary, so after a write made outside a stage run the core runs with
+the new value at most (changed words) × (4 R + 3 C) + WINDOW + 1 cycles
+later. STATUS.LOADING is high until the last word has been acknowledged. A start waits on
 the ``clk`` side until no change is waiting or in flight, and the core
 holds a start that arrives with a commit pending until that commit has
 been made. A stage run therefore always uses every register written before

@@ -196,10 +196,8 @@ task automatic busy_case(input string tag, input busy_point_t point, input int d
   if (last_word != 0) figure({"clk_busy_", tag, "_last_word_to_write_cycles"}, cycle - last_word);
   rd(CLKM_STATUS, data);
   check_eq({what, ": STATUS.BUSY after the write"}, data[0], 1'b1);
-  if (last_word != 0) begin
-    busy_status(1, 1'b0, what, data);
-    figure({"clk_busy_", tag, "_last_word_to_loaded_cycles"}, cycle - last_word);
-  end
+  // a word written during the run waits for done, so LOADING stays high
+  check_eq({what, ": STATUS.LOADING after the write"}, data[1], 1'b1);
 
   // the run, on the configuration committed before it
   if (point != BUSY_CLOCK1 && point != BUSY_END && point != BUSY_DONE) begin
