@@ -248,8 +248,7 @@ module mb_lbist_ctrl #(
 
   wire lb_seg_last = ({1'b0, lb_off_q} + 7'd1) == lb_seg_count_q;
   wire lb_limit_end = (lb_int_limit_q != 8'd0) && ((lb_int_run_q + 1'b1) == lb_int_limit_q);
-  wire lb_finishing = ((lb_state_q == S_COMMIT) && ((lb_seg_last && lb_mask_end) || lb_limit_end)) ||
-      ((lb_state_q == S_CMP_WAIT) && pm_ack_i && pm_fail_i);
+  wire lb_finishing = (lb_state_q == S_COMMIT) && ((lb_seg_last && lb_mask_end) || lb_limit_end);
   wire [6:0] lb_seg_desc_count = seg_desc_i[16*lb_seg_q+8+:7];
   wire [5:0] lb_seg_desc_start = seg_desc_i[16*lb_seg_q+:6];
   wire       lb_seg_desc_bad = (lb_seg_desc_count == 7'd0) ||
@@ -619,8 +618,9 @@ module mb_lbist_ctrl #(
       end
 
       // Abort and run timeout leave from any cycle of a run through the exit path.
-      // A run that ends in this same cycle keeps its own result.
-      if (lb_in_run && lb_stop && (lb_res_status_q == MB_ST_PASS) && !lb_finishing) begin
+      // A run that ends or finds a failure in this same cycle keeps its own result.
+      if (lb_in_run && lb_stop && (lb_res_status_q == MB_ST_PASS) && !lb_finishing &&
+          !lb_fail) begin
         lb_state_q <= S_EXIT;
         if (abort_i) begin
           lb_res_status_q <= MB_ST_ABORTED;
