@@ -511,8 +511,9 @@ mb_mbist instantiates. Its register bus is that of window 10.
      - Level, a repair flow or a repair load is running
    * - ``flow_repaired_i``
      - 1
-     - One cycle at the end of a flow that repaired at least one memory.
-       Sets ``STATUS.REPAIRED``
+     - One cycle, the cycle before ``done``, at the end of a flow that
+       repaired at least one memory and was not aborted. Sets
+       ``STATUS.REPAIRED``
    * - ``sol_wr_i``, ``sol_mem_i``, ``sol_state_i``, ``sol_word_i``
      - 1, 4, 2, 42
      - Writes one entry of the file, at most one per cycle

@@ -171,7 +171,6 @@ module mb_mbist #(
   wire [4*NMEM-1:0] flow_avail;
   wire [  NMEM-1:0] flow_hold;
   wire              upd_hold;
-  wire              flow_repaired;
   wire              flow_chain;
   wire [ MEM_W-1:0] flow_chain_mem;
   wire [  NMEM-1:0] flow_unrep;
@@ -219,6 +218,18 @@ module mb_mbist #(
     end
   end
 
+  // The start check ends a run in ST_CHECK unless an abort comes first. A repair
+  // load runs no microcode and is never refused.
+  wire check_fail = (state_q == ST_CHECK) && !abort_i && check_err && !run_load_q;
+
+  // An abort from the cycle after start to the cycle before done aborts the run.
+  wire run_aborted = abort_seen_q || abort_i;
+
+  // A repair flow that ran to its end, was not aborted, met no chain fault and
+  // left a memory repaired sets STATUS.REPAIRED as its result is taken.
+  wire rep_repaired = (state_q == ST_RESULT) && run_rep_q && !cfg_err_q && !run_aborted &&
+      !flow_chain && (flow_count != 5'd0);
+
   // result selection
   always @(*) begin
     fail_item = 8'd0;
@@ -237,7 +248,7 @@ module mb_mbist #(
         bad_spare = flow_spare[i];
       end
     end
-    if (abort_seen_q || abort_i) begin
+    if (run_aborted) begin
       result_d = {MB_ST_ABORTED, MB_UNIT_MBIST, MB_CODE_NONE, 8'd0};
     end else if (cfg_err_q) begin
       result_d = {MB_ST_FAIL, MB_UNIT_MBIST, MB_CODE_MEM_CFG, cfg_item_q};
@@ -325,7 +336,7 @@ module mb_mbist #(
           if (abort_i) begin
             state_q      <= ST_RESULT;
             abort_seen_q <= 1'b1;
-          end else if (check_err && !run_load_q) begin
+          end else if (check_fail) begin
             state_q    <= ST_RESULT;
             cfg_err_q  <= 1'b1;
             cfg_item_q <= check_item;
@@ -408,7 +419,7 @@ module mb_mbist #(
       cfg_flt_cause_o <= arb_skip_evt;
       cfg_flt_code_o  <= MB_CODE_MEM_BUDGET;
       cfg_flt_item_o  <= {4'd0, arb_skip_mem};
-      if (state_q == ST_CHECK && !abort_i && check_err) begin
+      if (check_fail) begin
         cfg_flt_evt_o   <= 1'b1;
         cfg_flt_cause_o <= 1'b1;
         cfg_flt_code_o  <= MB_CODE_MEM_CFG;
@@ -638,7 +649,6 @@ module mb_mbist #(
       .load_done_i (load_done),
       .load_fault_i(load_fault),
       .load_mem_i  (load_mem),
-      .repaired_o  (flow_repaired),
       .chain_o     (flow_chain),
       .chain_mem_o (flow_chain_mem),
       .unrep_map_o (flow_unrep),
@@ -667,7 +677,7 @@ module mb_mbist #(
       .rb_err_o       (rep_rb_err_o),
       .en_o           (rep_en),
       .flow_busy_i    (flow_busy),
-      .flow_repaired_i(flow_repaired),
+      .flow_repaired_i(rep_repaired),
       .sol_wr_i       (sol_wr),
       .sol_mem_i      (sol_mem),
       .sol_state_i    (sol_state),

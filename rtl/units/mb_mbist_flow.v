@@ -49,7 +49,6 @@ module mb_mbist_flow #(
     input  wire                           load_fault_i,
     input  wire [              MEM_W-1:0] load_mem_i,
     // results
-    output reg                            repaired_o,
     output reg                            chain_o,
     output reg  [              MEM_W-1:0] chain_mem_o,
     output reg  [               NMEM-1:0] unrep_map_o,
@@ -322,7 +321,6 @@ module mb_mbist_flow #(
       lane_start_o <= 1'b0;
       load_o       <= 1'b0;
       done_o       <= 1'b0;
-      repaired_o   <= 1'b0;
       chain_o      <= 1'b0;
       chain_mem_o  <= {MEM_W{1'b0}};
       count_o      <= 5'd0;
@@ -330,7 +328,6 @@ module mb_mbist_flow #(
       lane_start_o <= 1'b0;
       load_o       <= 1'b0;
       done_o       <= 1'b0;
-      repaired_o   <= 1'b0;
       if (abort_i && state_q != F_IDLE) begin
         abort_q <= 1'b1;
       end
@@ -440,11 +437,10 @@ module mb_mbist_flow #(
         end
 
         F_END: begin
-          state_q    <= F_IDLE;
-          done_o     <= 1'b1;
-          count_o    <= count_d;
-          repaired_o <= !stop && !chain_o && !load_only_q && (count_d != 5'd0);
-          wr_pend_q  <= {NMEM{1'b0}};
+          state_q   <= F_IDLE;
+          done_o    <= 1'b1;
+          count_o   <= count_d;
+          wr_pend_q <= {NMEM{1'b0}};
         end
 
         default: state_q <= F_IDLE;
