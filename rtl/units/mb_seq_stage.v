@@ -65,7 +65,6 @@ module mb_seq_stage #(
     rec_o      = 1'b0;
     res_o      = {RES_W{1'b0}};
     start_o    = 1'b0;
-    wdog_evt_o = 1'b0;
     hung_rec_o = 1'b0;
 
     case (state_i)
@@ -97,12 +96,8 @@ module mb_seq_stage #(
 
       ST_RUN: begin
         if (done_i) begin
-          // The clock monitor counts the CLK stage's watchdog itself, so its
-          // expiry reaches the fatal watchdog source only through the result.
           rec_o = 1'b1;
           res_o = result_i;
-          wdog_evt_o = (stage_i == MB_STG_CLK) && (result_i[MB_RES_ST+:3] == MB_ST_FAIL) &&
-              (result_i[MB_RES_CD+:8] == MB_CODE_WDOG);
         end else if (stopping_i) begin
           state_o = ST_ABORT;
         end else if ((stage_i != MB_STG_CLK) && (wdog_i <= 1)) begin
@@ -119,8 +114,7 @@ module mb_seq_stage #(
           if (hang_res) begin
             res_o = result_i;
           end else if (hit_i) begin
-            res_o      = seq_res(MB_ST_FAIL, MB_CODE_WDOG, stage_i);
-            wdog_evt_o = 1'b1;
+            res_o = seq_res(MB_ST_FAIL, MB_CODE_WDOG, stage_i);
           end else if (result_i[MB_RES_ST+:3] != MB_ST_ABORTED) begin
             res_o = result_i;
           end else begin
@@ -131,6 +125,12 @@ module mb_seq_stage #(
 
       default: ;
     endcase
+
+    // Every watchdog failure a stage records raises the watchdog event. The
+    // clock monitor counts the CLK stage's watchdog itself, so its expiry comes
+    // as the engine result, which a stop that aborts the stage still records.
+    wdog_evt_o = rec_o && (res_o[MB_RES_ST+:3] == MB_ST_FAIL) &&
+        (res_o[MB_RES_CD+:8] == MB_CODE_WDOG);
   end
 
 endmodule
