@@ -551,3 +551,77 @@ paths of its held fields.
        reset is cancelled and never reaches the ``clk`` side.
      - The TAP unit testbench (random ``trst_n_i`` against updates) and
        the TAP checker
+
+Findings after release 1.2
+--------------------------
+
+A reading of release 1.2 against the specification found the first three
+rows and the constraint gap. Looking for the same causes in every other
+unit found R12-4 and R12-5. Each functional row was first written as a
+top-level test that failed on release 1.2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - R12-1
+     - A stop key or the run timeout reaches the logic engine in the cycle
+       in which it finds a zero-pattern record or an isolation timeout.
+       The result mixed two outcomes, for example ABORTED with
+       ``MB_CODE_LB_CFG`` and its event, or ``MB_CODE_LB_TIMEOUT`` with
+       both events.
+     - Medium
+     - The stop and timeout branch stands aside in every cycle in which a
+       failure is found, so the failure stands with its own code, item
+       and single event.
+     - ``lbist_fail_stop``, ``lbist_fail_timeout``
+   * - R12-2
+     - A repair-load run starts with bad microcode. It passed, but raised
+       a ``MB_SRC_MEM_CFG`` event with ``MB_CODE_MEM_CFG``.
+     - Low
+     - The state machine and the event take the start check from one
+       condition, which excludes a repair load.
+     - ``rep_load_bad_ucode``
+   * - R12-3
+     - EXPECT1 is written while a CLK stage run is busy, either while the
+       core holds the start for a pending commit or while earlier words
+       are still loading. The run checked clock 1 against the new value and
+       recorded DEGRADED with a fatal event.
+     - High
+     - A write in a cycle in which STATUS.BUSY reads 1 is held on the
+       ``clk`` side with the run's values kept apart, and is sent and
+       committed after ``done``. The clock checker asserts that every word
+       sent during a run carries the value from the run's start.
+     - ``clk_busy_write``, ``clk_busy_sweep``
+   * - R12-4
+     - A stop key lands in the last two cycles before ``done`` of a March
+       with repair that repaired a memory. The run reported ABORTED but
+       set ``STATUS.REPAIRED`` of window 10 and raised ``irq_o``.
+     - Low
+     - ``STATUS.REPAIRED`` is set as the result is taken, from the same
+       abort condition as the result.
+     - REPAIRED_TEST
+   * - R12-5
+     - A POST stop meets the clock monitor's watchdog result while it
+       crosses back from ``clk_ref``. The CLK stage recorded FAIL with
+       ``MB_CODE_WDOG`` but raised no ``MB_SRC_WDOG`` event, so
+       ``err_n_o`` stayed high.
+     - High
+     - The watchdog event follows the stage record, so every FAIL record
+       with ``MB_CODE_WDOG`` raises it.
+     - WDOG_TEST
+   * - R12-6
+     - The synthesis constraints named the ``clk`` ports by hand and left
+       out the repair chain (``rep_sdi_i``, ``rep_shift_o``, ``rep_sdo_o``,
+       ``rep_upd_o``), and timed ``err_n_o`` on ``clk_ref`` only, although
+       it also leaves the mb_flt error flop on ``clk``.
+     - Medium
+     - The port lists are every port less the clocks, the asynchronous
+       ports and the ports of ``clk_ref`` and ``tck_i``, and ``err_n_o``
+       has the delays of both clocks.
+     - ``make synth`` (no port without delays)

@@ -131,7 +131,8 @@ result, so the owner must take the status of ``done`` as it comes.
      - Last cycle for ``MB_ST_ABORTED``
    * - mb_lbist
      - The cycle before ``done``, also while the exit path runs. A run
-       that has already failed keeps ``MB_ST_FAIL``
+       that has already failed, or fails in the cycle the abort rises,
+       keeps ``MB_ST_FAIL``
    * - mb_mbist
      - The cycle before ``done``. A failing memory found earlier still
        gives ``MB_ST_ABORTED``, and its fault event is sent when it is

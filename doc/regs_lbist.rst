@@ -190,8 +190,9 @@ The following rules apply:
   inside a segment. Zero means no limit.
 - ``TIMEOUT`` is loaded at the start and counts every cycle from the
   start of isolation to the start of the exit path. Reaching zero fails
-  the run with ``MB_CODE_LB_TIMEOUT`` through the exit path. A value of
-  zero disables it.
+  the run with ``MB_CODE_LB_TIMEOUT`` through the exit path, unless the
+  run finds a failure of its own in that cycle, which then stands alone.
+  A value of zero disables it.
 - A domain of a pair that has a shorter chain stops shifting after
   ``L[d]`` cycles of every shift phase. Its PRPG and MISR do not move
   while it waits, so its signature does not depend on its partner.
@@ -209,8 +210,10 @@ The following rules apply:
   up to and including the cycle before ``done``, which is ``a + 5 + R``
   in the exit timeline below. An abort that rises in the ``done`` cycle
   leaves the run's own result. A run that has already failed keeps its
-  failure, including a compare that fails in the cycle the abort rises,
-  and so does a compare self-check.
+  failure, and so does a compare self-check. So does a run that finds a
+  failure in the cycle the abort rises (a failing compare, a bad segment
+  or record, or an isolation timeout), with that failure's code, item and
+  single fault event.
 - A compare self-check needs no isolation and cannot be aborted. It ends
   within 48 cycles of its start.
 - Writes to ``RECORD``, ``SEG_DESC``, ``CHAIN_LEN``, the other
