@@ -1003,6 +1003,19 @@ scheduler tests is because the small build has no scheduler.
        image's own result, an earlier one records ABORTED, and both occur.
        Both builds.
      - Sequencer, Stops; Boot-image reader, Abort and reset
+   * - ``post_clk_wdog_stop``
+     - The CLK stage alone with a ``WDOG1`` limit of 400 and clock 0 a PLL
+       that never locks, so the clock monitor's watchdog expires. A run
+       without a stop dates the expiry from its watchdog event. The stop
+       key is then swept over every ``clk`` cycle from two ``clk_ref``
+       cycles before the last ABORTED cycle to done. Up to that cycle the
+       engine reports ABORTED, and CLK records ABORTED with the stop code
+       and raises no event. After it CLK records the engine's FAIL with
+       ``MB_CODE_WDOG``, and exactly one ``MB_SRC_WDOG`` event with item 1
+       loads ``FIRST`` and pulls ``err_n_o`` low two cycles later. Both
+       kinds occur. Both builds.
+     - Sequencer, Watchdogs and Stops; Clock monitor, Stage run and
+       Crossings; Fault collector, Safety error output
    * - ``hung_lbist``
      - A software logic run is stopped and the engine is then held busy
        at the top (busy forced high, done hidden). The hung-engine fault

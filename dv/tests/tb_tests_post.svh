@@ -16,5 +16,6 @@ task automatic run_test_post(input string name, output bit found);
     `TB_TEST(post_budget)
     `TB_TEST(post_stop_img)
     `TB_TEST(post_stop_img_end)
+    `TB_TEST(post_clk_wdog_stop)
   join
 endtask

@@ -121,3 +121,211 @@ task automatic test_post_stop_img_end();
   figure("stops_with_image_aborted", aborted);
   check(kept != 0 && aborted != 0, "the stops did not straddle the end of the image");
 endtask
+
+// CLK STAGE WATCHDOG MEETING A STOP
+localparam int WDOG_STOP_LIMIT = 400;  // clk_ref cycles, far inside the lock timeout of clock 0
+localparam int WDOG_STOP_BEFORE = 12;  // two clk_ref cycles ahead of the last ABORTED cycle
+localparam int WDOG_STOP_PLAN = 10;  // clk_ref cycles ahead of the expiry
+
+// wdog_stop_ref(clk_cycle): the clk_ref cycle in which clk edge clk_cycle falls
+function automatic longint wdog_stop_ref(input longint clk_cycle);
+  longint index;
+  if (clka_edge_cycle.last(index) == 0) return -1;
+  while (clka_edge_cycle[index] >= clk_cycle) begin
+    if (clka_edge_cycle.prev(index) == 0) return -1;
+  end
+  return index;
+endfunction
+
+// wdog_stop_clear(what): empty bank, no watchdog fault, err_n_o high
+task automatic wdog_stop_clear(input string what);
+  wr(REG_BANK_CLR, {28'd0, MB_KEY_START});
+  tlm.register_write(REG_BANK_CLR, {28'd0, MB_KEY_START}, 1'b0);
+  wr(FLT_STATUS, 32'h1 << MB_SRC_WDOG);
+  tlm.flt_clear(16'h1 << MB_SRC_WDOG);
+  wr(FLT_FIRST, 32'h8000_0000);
+  tlm.flt_first[31] = 1'b0;
+  if (err_n !== 1'b1) wait_err_n(1'b1, 200, what);
+endtask
+
+// wdog_stop_key(key_ref, phase): a POST key one clk edge after a clk_ref
+// edge. Every start then crosses to clk_ref alike, so the expiry keeps its
+// distance from the key. Returns the clk_ref cycle of the key's access and
+// the clk edges from that clk_ref edge to the access.
+task automatic wdog_stop_key(output longint key_ref, output longint phase);
+  @(posedge clk_ref);
+  @(posedge clk);
+  post_start_key();
+  @(posedge clk);
+  key_ref = wdog_stop_ref(longint'(key_access_cycle));
+  phase = (key_ref < 0) ? -1 : longint'(key_access_cycle) - clka_edge_cycle[key_ref];
+endtask
+
+// The CLK stage alone with a limit of 400, and clock 0 a PLL whose lock never
+// rises. A run without a stop dates done from its watchdog event and the
+// expiry from done. The stop is then swept over every clk cycle from two
+// clk_ref cycles before the last ABORTED cycle to done. The stage must record
+// what the engine reports, and a watchdog failure must raise its fatal event
+// even when the stop has already aborted the stage.
+task automatic test_post_clk_wdog_stop();
+  logic [31:0] expiry;
+  logic [31:0] data;
+  longint key_ref;
+  longint phase;
+  longint ref_phase;
+  longint settle;
+  longint lead;
+  longint event_cycle;
+  longint done;
+  longint span;
+  int aborted;
+  int expired;
+
+  if (clk_model == null) clk_model = new(BUILD);
+
+  // clock 0 alone, clk kept on its own source
+  clkm_reset(1'b0);
+  for (int k = 0; k < clk_model.nclk; k++) clk_model.set_cfg(k, (k == 0) ? 32'h3 : 32'h0);
+  clkm_program();
+  clkm_plan_sources();
+  clkm_source(0, CLKM_PERIOD_NS[0], 0.0, CLKM_NEVER_NS);
+  ref_clocks(clk_model.window + 2);
+  tlm.stg_en = CLKM_STG_CLK;
+  tlm.wdog[MB_STG_CLK] = WDOG_STOP_LIMIT;
+  seq_configure();
+  stop_key_calibrate();
+  clka_logging = 1'b1;
+  fork
+    clka_log_edges();
+  join_none
+  ref_clocks(4);
+
+  // engine result at the expiry
+  clkm_model_plain();
+  clk_model.lock_seen[0] = mb_tlm_pkg::CLK_NEVER;
+  clk_model.run(WDOG_STOP_LIMIT);
+  expiry = clk_model.result;
+  check_eq("model: status at the limit", expiry[2:0], MB_ST_FAIL);
+  check_eq("model: code at the limit", expiry[15:8], MB_CODE_WDOG);
+
+  // reference run without a stop
+  wdog_stop_clear("reference");
+  wdog_stop_key(key_ref, ref_phase);
+  tlm.set_engine(MB_STG_CLK, expiry[2:0], expiry[7:4], expiry[15:8], expiry[23:16], 3000);
+  tlm.post();
+  clkm_post_wait("reference", 20_000);
+  clocks(8);
+  check(post_pass === tlm.post_pass, "reference: post_pass_o");
+  check_bank("reference");
+  clkm_check_registers("reference");
+  clkm_check_faults("reference");
+  rd(FLT_FIRST_TIME, data);
+  event_cycle = longint'(flt_cycle(data));
+  check_eq("reference: err_n_o fall after the watchdog event", 32'(err_fall_cycle - event_cycle),
+           32'd2);
+
+  // The event follows done by one cycle, and done is four clk edges after
+  // the clk_ref edge that sends the result.
+  done = event_cycle - 1;
+  settle = -1;
+  for (longint n = key_ref; n < key_ref + 2 * WDOG_STOP_LIMIT; n++) begin
+    if (clka_edge_cycle.exists(n + 1) &&
+        clka_edge_cycle[n+1] + mb_tlm_pkg::CLK_DONE_EDGES == done)
+      settle = n;
+  end
+  check(settle >= 0, $sformatf(
+        "reference: done in cycle %0d is not %0d clk edges after a clk_ref edge", done,
+        mb_tlm_pkg::CLK_DONE_EDGES));
+  if (settle < 0) begin
+    clka_logging = 1'b0;
+    return;
+  end
+  lead = settle - key_ref;
+  figure("post_clk_wdog_stop_key_to_expiry_ref_cycles", lead);
+
+  // start crossing, cycle S and the limit at the least
+  check(lead >= WDOG_STOP_LIMIT + 6, $sformatf(
+        "reference: expiry %0d clk_ref cycles after the key, ahead of the start and the limit",
+        lead));
+  span = mb_tlm_pkg::clk_done(settle, clka_edge_cycle) -
+      mb_tlm_pkg::clk_last_abort(settle, clka_edge_cycle);
+  figure("post_clk_wdog_stop_last_abort_to_done", span);
+
+  aborted = 0;
+  expired = 0;
+  for (longint offset = -WDOG_STOP_BEFORE; offset <= span; offset++) begin
+    string what;
+    longint plan_cycle[longint];
+    longint now_ref;
+    longint point;
+    longint rise;
+    logic [7:0] count_before;
+    int unsigned falls_before;
+    bit failed;
+    logic [31:0] rec;
+
+    what = $sformatf("stop %0d cycles after the last ABORTED cycle", offset);
+    wdog_stop_clear(what);
+    rd(FLT_COUNT0, data);
+    count_before = data[8*MB_SRC_WDOG+:8];
+    falls_before = err_falls;
+    wdog_stop_key(key_ref, phase);
+    check_eq({what, ": clk edges from the clk_ref edge to the key"}, 32'(phase), 32'(ref_phase));
+    settle = key_ref + lead;
+
+    // stop planned on the clk edges ahead, six to a clk_ref cycle
+    ref_mid(settle - WDOG_STOP_PLAN, what);
+    now_ref = ref_cycle;
+    for (longint n = now_ref; n <= settle + 1; n++)
+      plan_cycle[n] = clka_edge_cycle[now_ref] + CLKA_CLK_PER_REF * (n - now_ref);
+    rise = mb_tlm_pkg::clk_last_abort(settle, plan_cycle) + offset;
+    stop_key_at(MB_TGT_POST, rise, what);
+    clkm_post_wait(what, 20_000);
+    clocks(8);
+
+    // engine result judged on the edges as they fell
+    point = mb_tlm_pkg::clk_last_abort(settle, clka_edge_cycle);
+    done = mb_tlm_pkg::clk_done(settle, clka_edge_cycle);
+    check(rise <= done, {what, ": stop after done"});
+    rd(CLKM_RESULT, data);
+    check_eq({what, ": clock RESULT.STATUS"}, data[22:20],
+             (rise > point) ? MB_ST_FAIL : MB_ST_ABORTED);
+
+    // the stage follows the engine's own result
+    failed = (data[22:20] == MB_ST_FAIL);
+    if (failed) begin
+      expired++;
+      clk_model.run(WDOG_STOP_LIMIT);
+    end else begin
+      aborted++;
+      clk_model.state[0] = clk_model.ST_OFF;
+      clk_model.result = mb_tlm_pkg::record(MB_ST_ABORTED, MB_UNIT_CLK, MB_CODE_NONE, 8'd0);
+    end
+    rec = clk_model.result;
+    tlm.set_engine(MB_STG_CLK, rec[2:0], rec[7:4], rec[15:8], rec[23:16], 3000);
+    tlm.post(MB_STG_CLK, MB_CODE_ABORT_KEY, 1'b0, failed);
+    check(post_pass === tlm.post_pass, {what, ": post_pass_o"});
+    check_bank(what);
+    clkm_check_registers(what);
+    clkm_check_faults(what);
+
+    // exactly one watchdog event for a failure, none for a stop
+    rd(FLT_COUNT0, data);
+    check_eq({what, ": MB_SRC_WDOG events"}, data[8*MB_SRC_WDOG+:8] - count_before, 8'(failed));
+    if (failed && data[8*MB_SRC_WDOG+:8] != count_before) begin
+      rd(FLT_FIRST_TIME, data);
+      event_cycle = longint'(flt_cycle(data));
+      check_eq({what, ": watchdog event after done"}, 32'(event_cycle - done), 32'd1);
+      check(err_falls == falls_before + 1 && err_fall_cycle == event_cycle + 2, $sformatf(
+            "%s: err_n_o fell %0d times, %0d cycles after the watchdog event", what,
+            err_falls - falls_before, err_fall_cycle - event_cycle));
+    end else if (!failed) begin
+      check(err_falls == falls_before && err_n === 1'b1, {what, ": err_n_o fell"});
+    end
+    clka_forget(ref_cycle - 64);
+  end
+  clka_logging = 1'b0;
+  figure("post_clk_wdog_stop_aborted", aborted);
+  figure("post_clk_wdog_stop_expired", expired);
+  check(aborted != 0 && expired != 0, "the stops did not straddle the expiry");
+endtask
