@@ -1396,6 +1396,20 @@ with only the result and one macro's word beside it.
        another bit and cleared by its own. A flow without a repair leaves
        it clear. Both builds
      - Memory repair: Window 10 registers
+   * - ``rep_repaired_stop``
+     - A software March with repair on the last memory alone, whose stuck
+       cell takes a spare row, with ``CTRL.IRQ_EN`` set. A reference run
+       dates done from the first shift by ``irq_o`` on ``SW_DONE``, and
+       the stop key's abort is then placed in each cycle from six before
+       done to the one after it, with ``SW_DONE`` masked. Up to the cycle
+       before done the run ends ABORTED with ``STATUS.REPAIRED`` clear and
+       ``irq_o`` low. From done on it passes with ``MB_CODE_MEM_REPAIRED``
+       and a count of 1, and ``irq_o`` rises in the cycle after done. At
+       every point the file, the macros' words, the log, both loads and
+       their shifts match the model, and no fault event is raised. Both
+       builds
+     - Memory repair: Flow of a destructive run (``STATUS.REPAIRED``,
+       result table); Internal interfaces, Engine handshake and Repair
    * - ``post_budget_repair``
      - The reference configuration of ``post_budget`` with every memory
        needing a row whose first spare row is bad, so every memory is

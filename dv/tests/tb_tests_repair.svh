@@ -27,6 +27,7 @@ task automatic run_test_repair(input string name, output bit found);
     `TB_TEST(rep_sw_writes)
     `TB_TEST(rep_transparent)
     `TB_TEST(rep_irq)
+    `TB_TEST(rep_repaired_stop)
     `TB_TEST(rep_fn_window)
     `TB_TEST(rep_fn_fault)
     `TB_TEST(rep_fn_flow)

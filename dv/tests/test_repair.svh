@@ -1283,3 +1283,130 @@ task automatic test_rep_irq();
   rep_check("irq_clean");
   check_eq("irq_clean: irq_o", irq, 1'b0);
 endtask
+
+// STOP KEY ACROSS THE END OF A REPAIRING FLOW
+// A reference run dates done from the first shift by irq_o on SW_DONE. The
+// sweep runs keep SW_DONE masked, so any irq_o there is STATUS.REPAIRED.
+localparam int REP_STOP_BEFORE = 6;
+localparam int REP_STOP_DONE_TO_IRQ = 3;  // sw_done_ev, STATUS.SW_DONE, then irq_o
+
+longint rep_stop_shift;  // first rep_shift_o cycle of the latest run
+longint rep_stop_irq;  // first irq_o cycle since the latest start
+logic   rep_stop_prev_shift;
+logic   rep_stop_prev_irq;
+
+always @(posedge clk) begin
+  if (rep_shift === 1'b1 && rep_stop_prev_shift !== 1'b1 && rep_stop_shift < 0)
+    rep_stop_shift <= cycle;
+  if (irq === 1'b1 && rep_stop_prev_irq !== 1'b1 && rep_stop_irq < 0) rep_stop_irq <= cycle;
+  rep_stop_prev_shift <= rep_shift;
+  rep_stop_prev_irq <= irq;
+end
+
+// rep_stop_start(what): software March with repair, up to its first shift
+task automatic rep_stop_start(input string what);
+  int unsigned waited;
+  for (int m = 0; m < MB_NMEM; m++) mem_destructive[m] = mem_model.mem_en[m];
+  mem_model.run_destructive();
+  wr(REG_STATUS, 32'h0000_00FF);
+  tlm.reg_status = '0;
+  rep_log_clear();
+  rep_mark();
+  rep_stop_shift = -1;
+  rep_stop_irq = -1;
+  run_key(MB_TGT_MBIST);
+  waited = 0;
+  while (rep_stop_shift < 0 && waited < 200) begin
+    @(posedge clk);
+    waited++;
+  end
+  check(rep_stop_shift >= 0, {what, ": no shift of the empty load"});
+endtask
+
+// rep_stop_end(what, took): waits for the run's end and notes SW_DONE and SW_FAIL
+task automatic rep_stop_end(input string what, output longint unsigned took);
+  mem_wait_idle(mem_model.run_ops() + mem_model.run_slack() + 20_000, what, took);
+  clocks(8);
+  tlm.reg_status[ST_SW_DONE] = 1'b1;
+  if (mem_model.status != MB_ST_PASS) tlm.reg_status[ST_SW_FAIL] = 1'b1;
+  mem_model.events(tlm);
+endtask
+
+task automatic test_rep_repaired_stop();
+  int m;
+  longint span;
+  longint unsigned took;
+  int aborted;
+  int kept;
+  m = (MB_NMEM > 4) ? 15 : 3;
+
+  rep_begin();
+  mem_model.mem_en = 16'(1 << m);
+  rep_config();
+  rep_cell(m, 12'h0F0, 0);
+  stop_key_calibrate();
+
+  // reference run with the repair interrupt masked
+  wr(REG_IRQ_EN, 32'h1 << ST_SW_DONE);
+  rep_stop_start("repaired_stop_reference");
+  rep_stop_end("repaired_stop_reference", took);
+  rep_time("repaired_stop_reference", took, 1'b1);
+  rep_expect("repaired_stop_reference", m, MB_REP_REPAIRED, mb_tlm_pkg::rep_word(12'h0F0 >> 3));
+  check_eq("repaired_stop_reference: model result", mem_model.result_word(), {
+           9'd0, MB_ST_PASS, MB_UNIT_MBIST, MB_CODE_MEM_REPAIRED, 8'd1});
+  check(rep_stop_irq > rep_stop_shift, "repaired_stop_reference: no irq_o on SW_DONE");
+  span = rep_stop_irq - REP_STOP_DONE_TO_IRQ - rep_stop_shift;
+  figure("repaired_stop_shift_to_done_cycles", span);
+  wr(REG_IRQ_EN, 32'h0);
+  clocks(2);
+  rep_check("repaired_stop_reference");
+  check_eq("repaired_stop_reference: test accesses", mem_test_ops[m] - rep_ops_base[m],
+           mem_model.ops_count[m]);
+
+  // the repair interrupt alone from here on
+  wr(REP_STATUS, 32'h0000_0001);
+  mem_model.st_repaired = 1'b0;
+  mem_model.irq_en = 1'b1;
+  wr(REP_CTRL, mem_model.ctrl_reg());
+  clocks(2);
+  check_eq("repaired_stop: irq_o before the sweep", irq, 1'b0);
+
+  aborted = 0;
+  kept = 0;
+  for (int offset = -REP_STOP_BEFORE; offset <= 1; offset++) begin
+    string what;
+    longint done;
+    bit finished;
+    what = $sformatf("repaired_stop done %0d", offset);
+    rep_stop_start(what);
+    done = rep_stop_shift + span;
+    stop_key_at(MB_TGT_MBIST, done + offset, what);
+    finished = (offset >= 0);
+
+    // an abort up to the cycle before done keeps the entries, with no repair flag
+    if (!finished) begin
+      mem_model.status = MB_ST_ABORTED;
+      mem_model.code = MB_CODE_NONE;
+      mem_model.item = 8'd0;
+      mem_model.st_repaired = 1'b0;
+    end
+    rep_stop_end(what, took);
+    rep_check(what);
+    if (finished) begin
+      kept++;
+      check_eq({what, ": test accesses"}, mem_test_ops[m] - rep_ops_base[m],
+               mem_model.ops_count[m]);
+      check_eq({what, ": done to irq_o"}, 32'(rep_stop_irq - done), 1);
+    end else begin
+      aborted++;
+      check(rep_stop_irq < 0, $sformatf("%s: irq_o rose %0d cycles after the reference done",
+                                        what, rep_stop_irq - done));
+    end
+
+    wr(REP_STATUS, 32'h0000_0001);
+    mem_model.st_repaired = 1'b0;
+  end
+  figure("repaired_stop_aborted", aborted);
+  figure("repaired_stop_kept", kept);
+  check_eq("repaired_stop: stops that gave ABORTED", aborted, REP_STOP_BEFORE);
+endtask
