@@ -605,7 +605,7 @@ top-level test that failed on release 1.2.
      - Low
      - ``STATUS.REPAIRED`` is set as the result is taken, from the same
        abort condition as the result.
-     - REPAIRED_TEST
+     - ``rep_repaired_stop``
    * - R12-5
      - A POST stop meets the clock monitor's watchdog result while it
        crosses back from ``clk_ref``. The CLK stage recorded FAIL with
@@ -614,7 +614,7 @@ top-level test that failed on release 1.2.
      - High
      - The watchdog event follows the stage record, so every FAIL record
        with ``MB_CODE_WDOG`` raises it.
-     - WDOG_TEST
+     - ``post_clk_wdog_stop``
    * - R12-6
      - The synthesis constraints named the ``clk`` ports by hand and left
        out the repair chain (``rep_sdi_i``, ``rep_shift_o``, ``rep_sdo_o``,

@@ -280,10 +280,11 @@ logged in the failure log but raises no fault event. mb_mbist raises one
 ``MB_SRC_MEM`` event for each memory that ends in ``MB_REP_UNREP``
 (``MB_CODE_MEM_UNREP``) or ``MB_REP_SPARE`` (``MB_CODE_MEM_SPARE``),
 item the memory, and one for a repair-chain fault (``MB_CODE_MEM_CHAIN``).
-A chain fault ends the flow at once. A flow that ends without an abort
-or a chain fault, with at least one memory under test in
-``MB_REP_REPAIRED``, sets ``STATUS.REPAIRED`` of window 10, which raises
-``irq_o`` while ``CTRL.IRQ_EN`` is set. The failure log is not cleared by
+A chain fault ends the flow at once. A flow that ends without a chain fault,
+with at least one memory under test in ``MB_REP_REPAIRED``, sets
+``STATUS.REPAIRED`` of window 10 in the ``done`` cycle, which raises
+``irq_o`` while ``CTRL.IRQ_EN`` is set. A run aborted up to the cycle
+before ``done`` does not set it. The failure log is not cleared by
 a run, so it holds the miscompares of every pass in the order they came.
 
 The result at ``done`` is the first row that applies:
