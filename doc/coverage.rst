@@ -431,9 +431,11 @@ Three changes cut the compile of the models:
 - The Verilator runtime objects are compiled once and copied into every
   model.
 
-We ran ``.ci/run`` on clean clones of the same commit. Alone on the 8
-cores it passed in 13 minutes, and on cores 0 and 1 (two jobs) in 49
-minutes. The CPU times below are those of the eight-job run.
+We ran ``.ci/run`` on a clean clone. Alone on the 8 cores it passed in
+28 minutes. The CPU times below are those of that run. The
+machine of these runs took about twice the CPU time of an earlier
+machine for the same runs (96 minutes for the 553 runs of release 1.2,
+the tree before the last 14 runs), with the same commands and options.
 
 .. list-table::
    :header-rows: 1
@@ -444,33 +446,33 @@ minutes. The CPU times below are those of the eight-job run.
      - CPU
    * - Verilation and compile of the 12 models and the runtime
      - 13
-     - 1,976 s
+     - 3,932 s
    * - Verilator runs of the list
-     - 404
-     - 3,034 s
+     - 418
+     - 7,141 s
    * - Verilator unit runs
      - 15
-     - 95 s
+     - 176 s
    * - Four-state runs of the list and of the unit benches
      - 55
-     - 122 s
+     - 245 s
    * - ``list``, ``lint``, ``elab`` and ``lint-tb``
      - 4
-     - 241 s
+     - 514 s
    * - ``budget``, ``formal``, ``formal-sim`` and ``mutants``
      - 61
-     - 290 s
+     - 537 s
    * - Coverage report
      - 1
-     - 12 s
+     - 17 s
    * - Sum
-     - 553
-     - 5,770 s (96 min)
+     - 567
+     - 12,562 s (209 min)
 
-The compile of the two ``tb_top`` models is the longest chain, 769 s and
-638 s of CPU with their verilation. The longest runs are ``lint-tb``
-(232 s), ``rep_cut_supply`` of the large build (180 s) and
-``lbist_post`` of the large build on 200-flop chains (138 s).
+The compile of the two ``tb_top`` models is the longest chain, 1,673 s and
+1,368 s of CPU with their verilation. The longest runs are ``lint-tb``
+(498 s), ``rep_cut_supply`` of the large build (446 s) and
+``lbist_post`` of the large build on 200-flop chains (320 s).
 
 Results
 ~~~~~~~
