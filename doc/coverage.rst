@@ -434,8 +434,9 @@ Three changes cut the compile of the models:
 We ran ``.ci/run`` on a clean clone. Alone on the 8 cores it passed in
 28 minutes. The CPU times below are those of that run. The
 machine of these runs took about twice the CPU time of an earlier
-machine for the same runs (96 minutes for the 553 runs of release 1.2,
-the tree before the last 14 runs), with the same commands and options.
+machine for the same runs, with the same commands and options. The runs
+that this tree shares with release 1.2, models aside, took 139 minutes
+of CPU here and 65 minutes there.
 
 .. list-table::
    :header-rows: 1
