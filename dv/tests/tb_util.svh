@@ -358,6 +358,13 @@ task automatic check_bank(input string when);
   end
 endtask
 
+// flt_count(source, count): the event count of one fault source
+task automatic flt_count(input int source, output int count);
+  logic [31:0] data;
+  rd(FLT_COUNT0 + 16'(4 * (source / 4)), data);
+  count = int'(data[8*(source%4)+:8]);
+endtask
+
 task automatic check_flt(input string when, input bit check_counts = 1'b1);
   logic [31:0] data;
   rd_check(FLT_STATUS, tlm.flt_status, 32'h0000_FFFF, {when, ": flt STATUS"});

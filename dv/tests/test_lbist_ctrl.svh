@@ -462,12 +462,6 @@ task automatic lbf_flt_fresh();
   tlm.flt_first[31] = 1'b0;
 endtask
 
-task automatic lbf_count(input int source, output int count);
-  logic [31:0] data;
-  rd(FLT_COUNT0 + 16'(4 * (source / 4)), data);
-  count = int'(data[8*(source%4)+:8]);
-endtask
-
 // lbf_check_single(what): RESULT is one row of the results table, and only
 // that row's source has counted, once for a failure and never otherwise
 task automatic lbf_check_single(input string what);
@@ -483,8 +477,8 @@ task automatic lbf_check_single(input string what);
 
   rd(LBT_RESULT, result);
   rd(FLT_FIRST, first);
-  lbf_count(MB_SRC_LOGIC, logic_events);
-  lbf_count(MB_SRC_LOGIC_CFG, cfg_events);
+  flt_count(MB_SRC_LOGIC, logic_events);
+  flt_count(MB_SRC_LOGIC_CFG, cfg_events);
   status = result[22:20];
   code = result[15:8];
   item = result[7:0];

@@ -259,15 +259,15 @@ task automatic test_post_clk_wdog_stop();
     longint now_ref;
     longint point;
     longint rise;
-    logic [7:0] count_before;
+    int count_before;
+    int count_after;
     int unsigned falls_before;
     bit failed;
     logic [31:0] rec;
 
     what = $sformatf("stop %0d cycles after the last ABORTED cycle", offset);
     wdog_stop_clear(what);
-    rd(FLT_COUNT0, data);
-    count_before = data[8*MB_SRC_WDOG+:8];
+    flt_count(MB_SRC_WDOG, count_before);
     falls_before = err_falls;
     wdog_stop_key(key_ref, phase);
     check_eq({what, ": clk edges from the clk_ref edge to the key"}, 32'(phase), 32'(ref_phase));
@@ -310,9 +310,9 @@ task automatic test_post_clk_wdog_stop();
     clkm_check_faults(what);
 
     // exactly one watchdog event for a failure, none for a stop
-    rd(FLT_COUNT0, data);
-    check_eq({what, ": MB_SRC_WDOG events"}, data[8*MB_SRC_WDOG+:8] - count_before, 8'(failed));
-    if (failed && data[8*MB_SRC_WDOG+:8] != count_before) begin
+    flt_count(MB_SRC_WDOG, count_after);
+    check_eq({what, ": MB_SRC_WDOG events"}, count_after - count_before, int'(failed));
+    if (failed && count_after != count_before) begin
       rd(FLT_FIRST_TIME, data);
       event_cycle = longint'(flt_cycle(data));
       check_eq({what, ": watchdog event after done"}, 32'(event_cycle - done), 32'd1);

@@ -1044,9 +1044,9 @@ endtask
 
 // rep_cfg_events(what, count): the MB_SRC_MEM_CFG count of the fault collector
 task automatic rep_cfg_events(input string what, input int count);
-  logic [31:0] data;
-  rd(FLT_COUNT0 + 16'(4 * (MB_SRC_MEM_CFG / 4)), data);
-  check_eq({what, ": MEM_CFG events"}, 32'(data[8*(MB_SRC_MEM_CFG%4)+:8]), count);
+  int events;
+  flt_count(MB_SRC_MEM_CFG, events);
+  check_eq({what, ": MEM_CFG events"}, events, count);
 endtask
 
 // rep_bad_ucode_load(what, events): a repair-load run that must load,
