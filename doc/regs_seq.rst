@@ -245,6 +245,11 @@ A POST is requested in two ways:
   cycle in which the bank reports ready and the freeze is low;
 - by a keyed run request with target ``MB_TGT_POST``.
 
+A strap POST uses the registers as software has written them when each
+stage is decided. Software writes ``IMG_BASE`` and ``IMG_LEN`` (or clears
+bit 4 of ``STG_EN``) before CLK records. Otherwise IMG records ``FAIL``
+with ``MB_CODE_IMG_CFG``.
+
 Watchdogs
 ~~~~~~~~~
 
@@ -282,12 +287,13 @@ A POST is stopped by the first of these while it is active:
      - ``MB_CODE_ABORT_KEY``
 
 A supply event and a stop key in the same cycle give the supply code.
-Later stops of the same POST are ignored. A stop key is taken in the
-cycle after its ``run_stop`` pulse, and ``eng_abort`` of the running POST
-engines rises in the cycle after that, three cycles after the key's APB
-access cycle. A software run's ``eng_abort`` comes from the arbiter's
-registered decision on ``run_stop`` and rises one cycle earlier. When the
-stop is taken:
+Later stops of the same POST are ignored. A POST that begins in the cycle
+in which the sequencer takes a supply event is not stopped by it. Its SUP
+stage measures the rails. A stop key is taken in the cycle after its
+``run_stop`` pulse, and ``eng_abort`` of the running POST engines rises in
+the cycle after that, three cycles after the key's APB access cycle. A
+software run's ``eng_abort`` comes from the arbiter's registered decision
+on ``run_stop`` and rises one cycle earlier. When the stop is taken:
 
 - ``abort_wr`` loads the bank's abort record with the stop code and the
   lowest stage that had not recorded when the stop was taken (for a SUP
@@ -436,9 +442,10 @@ run or self-check is kept for ``STATUS.SW_PORT``, and the port of each
 POST goes to ``RUN.PORT`` in the result bank.
 
 Every software request, and every keyed POST, is also refused until the
-strap has been sampled after a reset, and no slice is granted before
-then. A request that arrives while the freeze is high is dropped without
-a response. A run request with a target above ``MB_TGT_REPLOAD`` is
+strap has been sampled after a reset, including a request that reaches
+the sequencer in the cycle in which the strap is sampled, and no slice is
+granted before then. A request that arrives while the freeze is high is
+dropped without a response. A run request with a target above ``MB_TGT_REPLOAD`` is
 ignored, and so is ``MB_TGT_SCHED`` in the small build, which has no
 scheduler. A repair load (``MB_TGT_REPLOAD``) is a software run of
 mb_mbist and is granted and refused exactly like a software MBIST run.
