@@ -51,7 +51,8 @@ The result at ``done`` is the first row that applies:
      - ``MB_ST_ABORTED``
      - ``MB_CODE_NONE``
      - 0
-   * - Bad microcode, or a bad transparent request (below)
+   * - Bad microcode (destructive runs only, since a transparent run
+       does not use it), or a bad transparent request (below)
      - ``MB_ST_FAIL``
      - ``MB_CODE_MEM_CFG``
      - 0xFF, or the memory
@@ -184,6 +185,7 @@ it started with. No register returns a read error.
      - RW
      - 0x1111_1111
      - [4m+3:4m] power weight of memory ``m``, memories 0 to 7
+       (bits [31:16] read as zero in the small build, reset 0x0000_1111)
    * - 0x01C
      - ``WEIGHT1``
      - RW
@@ -251,8 +253,10 @@ it started with. No register returns a read error.
 
 Log entries ``i`` at or above ``COUNT`` hold stale data. A ``LOG_STAT``
 clear takes effect in the cycle after the write's access cycle.
-Miscompares that reach the log in that cycle are kept as the first
-entries after the clear.
+A miscompare whose ``LOG_STAT.COUNT`` change shows in the cycle after the
+clear takes effect is kept as the first entry after the clear. One whose
+change shows in the cycle in which the clear takes effect, or earlier, is
+cleared.
 
 Microcode
 ~~~~~~~~~

@@ -728,6 +728,8 @@
 #define MB_MBIST_WEIGHT_OFFSET(m)       (0x018u + 4u * ((m) >> 3))
 #define MB_MBIST_WEIGHT_SHIFT(m)        (4u * ((m) & 7u))
 #define MB_MBIST_WEIGHT_MASK(m)         (0xFu << (4u * ((m) & 7u)))
+// Reset value of the large build. The small build resets WEIGHT0 to
+// 0x00001111 (bits [31:16] read as zero), and WEIGHT1 reads as zero.
 #define MB_MBIST_WEIGHT_RESET           0x11111111u
 
 // PAUSE, cycles
