@@ -76,7 +76,8 @@ reset. Every register is 32 bits and ignores writes to its read-only bits.
      - [19:16] ``RETRIES``
      - RO
      - 0
-     - Bursts retried in the last run, saturating at 15
+     - Retries in the last run (each re-issue of a burst after an ERROR
+       counts one), saturating at 15
    * - 0x010
      - ``IMG_CRC``
      - [31:0]
@@ -180,8 +181,7 @@ Otherwise ``done`` comes in that cycle, with ``MB_CODE_IMG_BUS``.
 
 Each burst starts with ``IMG_RETRY`` retries, so a burst that takes
 ``IMG_RETRY + 1`` ERROR responses fails the run, while errors spread over
-different bursts do not add up. ``RETRIES`` counts every retried burst of
-the run.
+different bursts do not add up.
 
 Abort and reset
 ~~~~~~~~~~~~~~~
