@@ -84,9 +84,10 @@ asynchronously. Its release is synchronized in each clock domain.
 
 A warm reset (``rst_n`` low while ``rst_ret_n`` is high) goes through a
 reset controller on ``clk``. ``rst_n`` is synchronized (two flops), which
-raises an internal freeze. Two ``clk`` cycles later the internal warm reset
-asserts. When ``rst_n`` rises, the internal reset is released after the
-two-flop synchronizer and the freeze falls one cycle later. While the
+raises an internal freeze and, two ``clk`` cycles later, the internal warm
+reset. With ``rst_n`` falling in cycle t, the freeze is high from cycle
+t + 3 and the internal reset from t + 5. With ``rst_n`` rising in cycle u,
+the internal reset ends in cycle u + 3 and the freeze in u + 4. While the
 freeze is high no memory macro is accessed and no retained flop is
 written, with two exceptions, so an asynchronous ``rst_n`` edge can never
 land inside a write to retained state or to a macro. The exceptions are
@@ -494,10 +495,9 @@ Requests that meet
 Where two requests meet on one resource in the same cycle, the outcome is
 fixed as follows. Each unit section gives the details.
 
-* A key write and a slice request for the same engine: the run arbiter
-  decides once per cycle, with priority POST, software, slice. The
-  software request wins and the slice waits. A software request refused
-  because the engine is owned raises BUSY.
+* A key write and a slice request for the same engine. They never
+  compete: while the scheduler is enabled a software LBIST, MBIST or
+  repair-load request is refused with BUSY, and slices run only then.
 * A slice request and the close of the radar window. No slice starts
   after the scheduler has seen ``rts_win_i`` low. A request not yet
   granted is withdrawn in that cycle, so ``rts_busy_o`` does not rise for
