@@ -189,10 +189,12 @@ The following rules apply:
   intervals, with ``MB_ST_PASS`` and without a segment compare if it stops
   inside a segment. Zero means no limit.
 - ``TIMEOUT`` is loaded at the start and counts every cycle from the
-  start of isolation to the start of the exit path. Reaching zero fails
-  the run with ``MB_CODE_LB_TIMEOUT`` through the exit path, unless the
-  run finds a failure of its own in that cycle, which then stands alone.
-  A value of zero disables it.
+  third cycle after ``start``, two cycles before ``iso_req_o`` rises, to
+  the start of the exit path. Reaching zero fails the run with
+  ``MB_CODE_LB_TIMEOUT`` through the exit path, unless the run finds a
+  failure of its own in that cycle, which then stands alone. A run that
+  times out therefore leaves (cycle ``a`` of the exit path) in cycle
+  ``start`` + ``TIMEOUT`` + 2. A value of zero disables it.
 - A domain of a pair that has a shorter chain stops shifting after
   ``L[d]`` cycles of every shift phase. Its PRPG and MISR do not move
   while it waits, so its signature does not depend on its partner.
@@ -245,6 +247,9 @@ table wins. The item is 0, except for ``MB_CODE_LB_CFG_SEED``.
      - A zero ``SEED[e]`` for a segment that the run will load and a domain
        of the run. The item is the lowest such domain
 
+A compare self-check is checked only for ``MB_CODE_LB_CFG_DOM``, with
+``RUN_CFG.DOMAINS`` as for a software run.
+
 A segment counts as loaded when the run starts it from its seed. That
 gives the following sets:
 
@@ -259,7 +264,7 @@ gives the following sets:
 
 ``RUN_CFG.INTERVALS`` is not taken into account, so a segment that the
 limit would leave unreached still counts. The compare self-check loads no
-seed and is not checked.
+seed.
 
 ``MB_CODE_LB_CFG`` is also raised during a run, through the exit path,
 for a segment with ``COUNT`` 0 or ``START + COUNT`` above 64 and for a
