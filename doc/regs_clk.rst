@@ -388,7 +388,9 @@ With the reset values the longest chain (clock 0, then clock 2) ends by
 cycle S+3080, well inside the reset limit of 8,192.
 
 On a watchdog expiry or an abort, every clock in WAIT or CHECK returns to
-OFF. Clocks in MON are not touched.
+OFF. Clocks in MON are not touched. A lock or ready timeout that falls in
+the watchdog's cycle does not fail its clock. The clock returns to OFF
+with the others and raises no event.
 
 Continuous monitoring
 ~~~~~~~~~~~~~~~~~~~~~
@@ -409,10 +411,13 @@ clock is disabled, or the core is reset. Writing EN to 0 sends the clock to
 OFF at the commit of that write.
 
 A stopped clock enters FAIL at the (LOSS + 4)th rising edge of ``clk_ref``
-after its last rising edge, and ``clk_fatal_ref_o`` and ``fallback_req_o``
-change at the next edge, the (LOSS + 5)th. One more edge is added when the
-first synchronizer flop resolves late. At LOSS = 56 the flag is therefore
-set 61 or 62 edges after the clock stopped, within the limit of 64.
+after its last rising edge at the latest, with ``MB_CODE_CLK_LOSS``, or
+earlier with ``MB_CODE_CLK_BAND`` when the evaluation of the window that
+the stop cut is out of the fail band. ``clk_fatal_ref_o`` and
+``fallback_req_o`` change at the edge after the one that enters FAIL, at
+the latest the (LOSS + 5)th. One more edge is added when the first
+synchronizer flop resolves late. At LOSS = 56 the flag is therefore set
+at most 61 or 62 edges after the clock stopped, within the limit of 64.
 
 Fallback request
 ~~~~~~~~~~~~~~~~
