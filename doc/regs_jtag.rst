@@ -217,9 +217,10 @@ Resets
    * - ``trst_n_i`` low
      - TAP controller to Test-Logic-Reset, instruction IDCODE, sticky
        busy, bad-scan flag and shift count cleared. The held fields, the
-       request toggle and the last result are kept. A request that the
-       ``clk`` side has not yet copied ends failed at its copy edge; a
-       copied one completes
+       request toggle and the last result are kept. A request not yet
+       copied fails at its copy edge if ``trst_n_i`` is low when the
+       crossing samples it, and completes otherwise. A copied one
+       completes
    * - ``rst_n`` low (warm reset)
      - Nothing on the ``tck_i`` side. A request copied before the freeze
        completes (or fails by the freeze rule above); a request copied
