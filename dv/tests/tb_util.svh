@@ -109,6 +109,17 @@ always @(posedge clk) begin
   err_n_seen <= err_n;
 end
 
+// INTERRUPT MONITOR
+localparam int SW_DONE_TO_IRQ = 3;  // sw_done_ev, STATUS.SW_DONE, then irq_o
+
+longint irq_rise_cycle;  // latest cycle in which irq_o rose; a test sets -1 to date the next
+logic irq_seen;
+
+always @(posedge clk) begin
+  if (irq_seen !== 1'b1 && irq === 1'b1) irq_rise_cycle <= cycle;
+  irq_seen <= irq;
+end
+
 // mclk_command(clock, op, period, startup, lock): drives one clock source
 task automatic mclk_command(input int k, input mclk_op_t op, input real period = 0.0,
                             input real startup = 0.0, input real lock = 0.0);

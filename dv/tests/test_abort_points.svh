@@ -1,15 +1,6 @@
 // LAST ABORT POINTS OF THE SUPPLY AND IMAGE ENGINES
 localparam int ABORT_SWEEP_BEFORE = 6;
 localparam int SUPA_LATENCY = 8;  // short conversions keep the runs short
-localparam int IMGA_DONE_TO_IRQ = 3;  // sw_done_ev, STATUS.SW_DONE, then irq_o
-
-longint imga_irq_rise;
-logic imga_prev_irq;
-
-always @(posedge clk) begin
-  if (irq === 1'b1 && imga_prev_irq !== 1'b1) imga_irq_rise <= cycle;
-  imga_prev_irq <= irq;
-end
 
 // wait_first_address(limit, what, first): cycle of the run's first accepted address phase
 task automatic wait_first_address(input int unsigned limit, input string what,
@@ -163,19 +154,19 @@ task automatic test_img_abort_point();
     logic [31:0] rec;
 
     what = $sformatf("IMG abort %0d cycles after its last ABORTED cycle", offset);
-    imga_irq_rise = -1;
+    irq_rise_cycle = -1;
     img_start(image.base, image.len);
     wait_first_address(40, what, first);
     point = mb_tlm_pkg::img_last_abort(image.base, image.len, 0, first);
     rise = point + offset;
     stop_key_at(MB_TGT_IMG, rise, what);
     img_wait_done(400, what);
-    clocks(IMGA_DONE_TO_IRQ + 2);
+    clocks(SW_DONE_TO_IRQ + 2);
 
     finished = (rise > point);
     img_check_words(what, image, mb_tlm_pkg::img_words_read(image.base, image.len, 0, first, rise));
-    check_eq({what, ": done to irq_o"}, 32'(imga_irq_rise - mb_tlm_pkg::img_done(
-             ahb_last_beat, !finished)), IMGA_DONE_TO_IRQ);
+    check_eq({what, ": done to irq_o"}, 32'(irq_rise_cycle - mb_tlm_pkg::img_done(
+             ahb_last_beat, !finished)), SW_DONE_TO_IRQ);
     if (finished) begin
       kept++;
       rec = mb_tlm_pkg::img_result(image.crc, image.trailer);

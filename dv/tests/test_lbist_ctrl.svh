@@ -356,8 +356,8 @@ endtask
 // software run to the cycle after its done. The run leaves at the earlier
 // of the abort and its own end, runs the whole exit path, and reports
 // ABORTED for an abort up to the cycle before done.
-localparam int LBT_DONE_TO_IRQ = 3;  // sw_done_ev, STATUS.SW_DONE, then irq_o
-
+// Assigns at once, unlike irq_rise_cycle: the exit test reads the stamp at
+// the edge that writes it (see the lint waiver).
 longint lbt_irq_rise;
 logic   lbt_prev_irq;
 
@@ -391,7 +391,7 @@ task automatic test_lbist_exit_stop();
   leave = lbt_rst_fall[dom] - mb_tlm_pkg::LB_EXIT_SCAN_OFF;
   clamp_to_leave = leave - lbt_clamp_rise[dom];
   check_eq("reference: done to irq_o", 32'(lbt_irq_rise - leave - lbt.exit_done()),
-           LBT_DONE_TO_IRQ);
+           SW_DONE_TO_IRQ);
   first = int'(lbt_last_shift[dom] - leave);
   last = lbt.exit_done() + 1;
   figure("lbist_exit_stop_last_shift_to_leave", -first);
@@ -423,7 +423,7 @@ task automatic test_lbist_exit_stop();
     check_eq({what, ": leave to the exit reset"}, 32'(lbt_rst_fall[dom] - from),
              mb_tlm_pkg::LB_EXIT_SCAN_OFF);
     check_eq({what, ": leave to irq_o"}, 32'(lbt_irq_rise - from),
-             lbt.exit_done() + LBT_DONE_TO_IRQ);
+             lbt.exit_done() + SW_DONE_TO_IRQ);
 
     // result and software run record, and after the last compare the lanes
     lbt_check_result(what);
@@ -503,7 +503,7 @@ task automatic lbf_wait(input string what);
   bit done;
   lbt_wait_status(ST_SW_DONE, 2_000, done);
   check(done, {what, ": software run did not finish"});
-  clocks(LBT_DONE_TO_IRQ);
+  clocks(SW_DONE_TO_IRQ);
 endtask
 
 // lbf_judge(what, from, irq_after): irq_o dated from the leave, the result and its events
@@ -553,7 +553,7 @@ task automatic lbf_zero_judge(input string what, input int dom, input longint fr
   lbt_check_exit(what, dom);
   check_eq({what, ": leave to the exit reset"}, 32'(lbt_rst_fall[dom] - from),
            mb_tlm_pkg::LB_EXIT_SCAN_OFF);
-  lbf_judge(what, from, lbt.exit_done() + LBT_DONE_TO_IRQ);
+  lbf_judge(what, from, lbt.exit_done() + SW_DONE_TO_IRQ);
 endtask
 
 // lbf_zero_reference(dom, iso_to_leave, clamp_to_leave): a whole run dates its failing cycle

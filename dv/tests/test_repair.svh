@@ -1288,19 +1288,14 @@ endtask
 // A reference run dates done from the first shift by irq_o on SW_DONE. The
 // sweep runs keep SW_DONE masked, so any irq_o there is STATUS.REPAIRED.
 localparam int REP_STOP_BEFORE = 6;
-localparam int REP_STOP_DONE_TO_IRQ = 3;  // sw_done_ev, STATUS.SW_DONE, then irq_o
 
 longint rep_stop_shift;  // first rep_shift_o cycle of the latest run
-longint rep_stop_irq;  // first irq_o cycle since the latest start
 logic   rep_stop_prev_shift;
-logic   rep_stop_prev_irq;
 
 always @(posedge clk) begin
   if (rep_shift === 1'b1 && rep_stop_prev_shift !== 1'b1 && rep_stop_shift < 0)
     rep_stop_shift <= cycle;
-  if (irq === 1'b1 && rep_stop_prev_irq !== 1'b1 && rep_stop_irq < 0) rep_stop_irq <= cycle;
   rep_stop_prev_shift <= rep_shift;
-  rep_stop_prev_irq <= irq;
 end
 
 // rep_stop_start(what): software March with repair, up to its first shift
@@ -1313,7 +1308,7 @@ task automatic rep_stop_start(input string what);
   rep_log_clear();
   rep_mark();
   rep_stop_shift = -1;
-  rep_stop_irq = -1;
+  irq_rise_cycle = -1;
   run_key(MB_TGT_MBIST);
   waited = 0;
   while (rep_stop_shift < 0 && waited < 200) begin
@@ -1354,8 +1349,8 @@ task automatic test_rep_repaired_stop();
   rep_expect("repaired_stop_reference", m, MB_REP_REPAIRED, mb_tlm_pkg::rep_word(12'h0F0 >> 3));
   check_eq("repaired_stop_reference: model result", mem_model.result_word(), {
            9'd0, MB_ST_PASS, MB_UNIT_MBIST, MB_CODE_MEM_REPAIRED, 8'd1});
-  check(rep_stop_irq > rep_stop_shift, "repaired_stop_reference: no irq_o on SW_DONE");
-  span = rep_stop_irq - REP_STOP_DONE_TO_IRQ - rep_stop_shift;
+  check(irq_rise_cycle > rep_stop_shift, "repaired_stop_reference: no irq_o on SW_DONE");
+  span = irq_rise_cycle - SW_DONE_TO_IRQ - rep_stop_shift;
   figure("repaired_stop_shift_to_done_cycles", span);
   wr(REG_IRQ_EN, 32'h0);
   clocks(2);
@@ -1396,11 +1391,11 @@ task automatic test_rep_repaired_stop();
       kept++;
       check_eq({what, ": test accesses"}, mem_test_ops[m] - rep_ops_base[m],
                mem_model.ops_count[m]);
-      check_eq({what, ": done to irq_o"}, 32'(rep_stop_irq - done), 1);
+      check_eq({what, ": done to irq_o"}, 32'(irq_rise_cycle - done), 1);
     end else begin
       aborted++;
-      check(rep_stop_irq < 0, $sformatf("%s: irq_o rose %0d cycles after the reference done",
-                                        what, rep_stop_irq - done));
+      check(irq_rise_cycle < 0, $sformatf("%s: irq_o rose %0d cycles after the reference done",
+                                          what, irq_rise_cycle - done));
     end
 
     wr(REP_STATUS, 32'h0000_0001);
