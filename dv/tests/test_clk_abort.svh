@@ -20,6 +20,16 @@ function automatic void clka_forget(input longint oldest);
   while (clka_edge_cycle.first(index) != 0 && index < oldest) clka_edge_cycle.delete(index);
 endfunction
 
+// clka_planned_last_abort(settle): the last ABORTED cycle of a run that
+// settles at clk_ref edge settle, planned on the clk edges ahead from the
+// current clk_ref edge, CLKA_CLK_PER_REF to a clk_ref cycle
+function automatic longint clka_planned_last_abort(input longint settle);
+  longint plan_cycle[longint];
+  for (longint n = ref_cycle; n <= settle + 1; n++)
+    plan_cycle[n] = clka_edge_cycle[ref_cycle] + CLKA_CLK_PER_REF * (n - ref_cycle);
+  return mb_tlm_pkg::clk_last_abort(settle, plan_cycle);
+endfunction
+
 // clka_wait_loaded(what): the register change has reached the core and is committed
 task automatic clka_wait_loaded(input string what);
   logic [31:0] data;
@@ -122,10 +132,8 @@ task automatic test_clk_abort_point();
   kept = 0;
   for (int offset = -CLKA_BEFORE; offset <= last_span; offset++) begin
     string what;
-    longint plan_cycle[longint];
     longint point;
     longint rise;
-    longint now_ref;
     bit finished;
     logic [31:0] rec;
 
@@ -140,11 +148,7 @@ task automatic test_clk_abort_point();
     ref_mid(lock_at, what);
     clkm_lock(0, 1'b1);
 
-    // the clk cycles of the edges ahead, six to a clk_ref cycle
-    now_ref = ref_cycle;
-    for (longint n = now_ref + 1; n <= settle + 1; n++)
-      plan_cycle[n] = clka_edge_cycle[now_ref] + CLKA_CLK_PER_REF * (n - now_ref);
-    rise = mb_tlm_pkg::clk_last_abort(settle, plan_cycle) + offset;
+    rise = clka_planned_last_abort(settle) + offset;
     stop_key_at(MB_TGT_POST, rise, what);
     clkm_post_wait(what, 20_000);
     clocks(200);

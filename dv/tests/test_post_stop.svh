@@ -255,8 +255,6 @@ task automatic test_post_clk_wdog_stop();
   expired = 0;
   for (longint offset = -WDOG_STOP_BEFORE; offset <= span; offset++) begin
     string what;
-    longint plan_cycle[longint];
-    longint now_ref;
     longint point;
     longint rise;
     int count_before;
@@ -273,12 +271,9 @@ task automatic test_post_clk_wdog_stop();
     check_eq({what, ": clk edges from the clk_ref edge to the key"}, 32'(phase), 32'(ref_phase));
     settle = key_ref + lead;
 
-    // stop planned on the clk edges ahead, six to a clk_ref cycle
+    // stop planned on the clk edges ahead
     ref_mid(settle - WDOG_STOP_PLAN, what);
-    now_ref = ref_cycle;
-    for (longint n = now_ref; n <= settle + 1; n++)
-      plan_cycle[n] = clka_edge_cycle[now_ref] + CLKA_CLK_PER_REF * (n - now_ref);
-    rise = mb_tlm_pkg::clk_last_abort(settle, plan_cycle) + offset;
+    rise = clka_planned_last_abort(settle) + offset;
     stop_key_at(MB_TGT_POST, rise, what);
     clkm_post_wait(what, 20_000);
     clocks(8);
