@@ -376,6 +376,12 @@ task automatic flt_count(input int source, output int count);
   count = int'(data[8*(source%4)+:8]);
 endtask
 
+// flt_first_empty(): FIRST emptied, in the fault collector and in the model
+task automatic flt_first_empty();
+  wr(FLT_FIRST, 32'h8000_0000);
+  tlm.flt_first[31] = 1'b0;
+endtask
+
 task automatic check_flt(input string when, input bit check_counts = 1'b1);
   logic [31:0] data;
   rd_check(FLT_STATUS, tlm.flt_status, 32'h0000_FFFF, {when, ": flt STATUS"});

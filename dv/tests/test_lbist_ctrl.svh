@@ -456,10 +456,9 @@ localparam int LBF_ISO_SLACK = 3;  // isolation timeout against iso_req_o, eithe
 task automatic lbf_flt_fresh();
   wr(FLT_STATUS, 32'h0000_FFFF);
   wr(FLT_CTRL, 32'h1);
-  wr(FLT_FIRST, 32'h8000_0000);
+  flt_first_empty();
   tlm.flt_clear(16'hFFFF);
   foreach (tlm.flt_count[i]) tlm.flt_count[i] = 0;
-  tlm.flt_first[31] = 1'b0;
 endtask
 
 // lbf_check_single(what): RESULT is one row of the results table, and only

@@ -143,8 +143,7 @@ task automatic wdog_stop_clear(input string what);
   tlm.register_write(REG_BANK_CLR, {28'd0, MB_KEY_START}, 1'b0);
   wr(FLT_STATUS, 32'h1 << MB_SRC_WDOG);
   tlm.flt_clear(16'h1 << MB_SRC_WDOG);
-  wr(FLT_FIRST, 32'h8000_0000);
-  tlm.flt_first[31] = 1'b0;
+  flt_first_empty();
   if (err_n !== 1'b1) wait_err_n(1'b1, 200, what);
 endtask
 

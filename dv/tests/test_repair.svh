@@ -1065,8 +1065,7 @@ task automatic test_rep_load_bad_ucode();
   err_falls = 0;
   rep_flt_irq_en = 16'h1 << MB_SRC_MEM_CFG;
   wr(FLT_IRQ_EN, {16'd0, rep_flt_irq_en});
-  wr(FLT_FIRST, 32'h8000_0000);
-  tlm.flt_first[31] = 1'b0;
+  flt_first_empty();
   rep_bad_ucode_file(20);
 
   // one element of no operation
@@ -1096,8 +1095,7 @@ task automatic test_rep_load_bad_ucode();
   // a load with the same program after it
   wr(FLT_STATUS, 32'h1 << MB_SRC_MEM_CFG);
   tlm.flt_clear(16'h1 << MB_SRC_MEM_CFG);
-  wr(FLT_FIRST, 32'h8000_0000);
-  tlm.flt_first[31] = 1'b0;
+  flt_first_empty();
   rep_bad_ucode_file(300);
   rep_bad_ucode_load("bad_ucode_after_march", 1);
 

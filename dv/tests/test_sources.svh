@@ -11,8 +11,7 @@ int unsigned src_falls_before;
 
 // src_arm(source): FIRST emptied and only this source's interrupt enabled
 task automatic src_arm(input int source);
-  wr(FLT_FIRST, 32'h8000_0000);
-  tlm.flt_first[31] = 1'b0;
+  flt_first_empty();
   wr(FLT_IRQ_EN, 32'h1 << source);
   src_falls_before = err_falls;
 endtask
@@ -490,8 +489,7 @@ task automatic test_flt_sources_rts();
   clocks(4);
   tlm.flt_event(MB_SRC_BUSY, MB_CODE_BUSY, 8'h0F);
   check_flt("rts: refused starts");
-  wr(FLT_FIRST, 32'h8000_0000);
-  tlm.flt_first[31] = 1'b0;
+  flt_first_empty();
   src_clear("rts: refused starts", MB_SRC_BUSY);
   wr(FLT_IRQ_EN, 32'h1 << MB_SRC_RTS_PERIOD);
 
