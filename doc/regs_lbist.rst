@@ -194,7 +194,10 @@ The following rules apply:
   ``MB_CODE_LB_TIMEOUT`` through the exit path, unless the run finds a
   failure of its own in that cycle, which then stands alone. A run that
   times out therefore leaves (cycle ``a`` of the exit path) in cycle
-  ``start`` + ``TIMEOUT`` + 2. A value of zero disables it.
+  ``start`` + ``TIMEOUT`` + 2. In a POST of two pairs the count goes on
+  while the first pair exits. Reaching zero there fails the run with
+  ``MB_CODE_LB_TIMEOUT`` in the same way, the first pair's exit ends the
+  run, and the second pair is not isolated. A value of zero disables it.
 - A domain of a pair that has a shorter chain stops shifting after
   ``L[d]`` cycles of every shift phase. Its PRPG and MISR do not move
   while it waits, so its signature does not depend on its partner.

@@ -230,6 +230,9 @@ module mb_lbist_ctrl #(
     lb_tmo_q[31:16] - {15'd0, lb_tmo_q[15:0] == 16'd0}, lb_tmo_q[15:0] - 16'd1
   };
   wire lb_stop = abort_i || ((timeout_i != 32'd0) && (lb_tmo_q == 32'd1));
+  // The count goes on while the first pair of a POST exits, and a timeout
+  // there keeps the second pair from starting.
+  wire lb_pair_tmo = lb_exit_next_q && !abort_i && (timeout_i != 32'd0) && (lb_tmo_q == 32'd1);
   wire lb_iso_fail = |(iso_err_i & lb_dom_run_q);
   reg [1:0] lb_iso_err_dom;
   always @(*) begin
@@ -248,7 +251,10 @@ module mb_lbist_ctrl #(
 
   wire lb_seg_last = ({1'b0, lb_off_q} + 7'd1) == lb_seg_count_q;
   wire lb_limit_end = (lb_int_limit_q != 8'd0) && ((lb_int_run_q + 1'b1) == lb_int_limit_q);
-  wire lb_finishing = (lb_state_q == S_COMMIT) && ((lb_seg_last && lb_mask_end) || lb_limit_end);
+  // The commit that ends the first pair of a POST does not end the run.
+  wire lb_pair_next = (lb_owner_q == MB_OWN_POST) && !lb_pair_q && (PAIRS > 1);
+  wire lb_finishing = (lb_state_q == S_COMMIT) &&
+      ((lb_seg_last && lb_mask_end && !lb_pair_next) || lb_limit_end);
   wire [6:0] lb_seg_desc_count = seg_desc_i[16*lb_seg_q+8+:7];
   wire [5:0] lb_seg_desc_start = seg_desc_i[16*lb_seg_q+:6];
   wire       lb_seg_desc_bad = (lb_seg_desc_count == 7'd0) ||
@@ -348,7 +354,7 @@ module mb_lbist_ctrl #(
       pm_req_q <= 1'b0;
       lb_restore_q <= {NDOM{1'b0}};
       lb_save_q <= {NDOM{1'b0}};
-      if (lb_in_run && (lb_tmo_q != 32'd0)) begin
+      if ((lb_in_run || lb_exit_next_q) && (lb_tmo_q != 32'd0)) begin
         lb_tmo_q <= lb_tmo_next;
       end
 
@@ -555,7 +561,7 @@ module mb_lbist_ctrl #(
             end
           end
           if (lb_seg_last && lb_mask_end) begin
-            lb_exit_next_q <= (lb_owner_q == MB_OWN_POST) && !lb_pair_q && (PAIRS > 1);
+            lb_exit_next_q <= lb_pair_next;
             lb_state_q <= S_EXIT;
           end else if (lb_limit_end) begin
             lb_state_q <= S_EXIT;
@@ -581,7 +587,7 @@ module mb_lbist_ctrl #(
             end
           end
           if ((iso_idle_i & lb_dom_run_q) == lb_dom_run_q) begin
-            if (lb_exit_next_q && !abort_i) begin
+            if (lb_exit_next_q && !abort_i && !lb_pair_tmo) begin
               lb_exit_next_q <= 1'b0;
               lb_pair_q <= 1'b1;
               lb_dom_run_q <= lb_next_pair[NDOM-1:0];
@@ -622,6 +628,7 @@ module mb_lbist_ctrl #(
       if (lb_in_run && lb_stop && (lb_res_status_q == MB_ST_PASS) && !lb_finishing &&
           !lb_fail) begin
         lb_state_q <= S_EXIT;
+        lb_exit_next_q <= 1'b0;
         if (abort_i) begin
           lb_res_status_q <= MB_ST_ABORTED;
         end else begin
@@ -631,6 +638,15 @@ module mb_lbist_ctrl #(
           lb_evt_code_q[7:0] <= MB_CODE_LB_TIMEOUT;
           lb_evt_item_q[7:0] <= 8'd0;
         end
+      end
+
+      if (lb_pair_tmo) begin
+        lb_exit_next_q <= 1'b0;
+        lb_res_status_q <= MB_ST_FAIL;
+        lb_res_code_q <= MB_CODE_LB_TIMEOUT;
+        lb_evt_q[0] <= 1'b1;
+        lb_evt_code_q[7:0] <= MB_CODE_LB_TIMEOUT;
+        lb_evt_item_q[7:0] <= 8'd0;
       end
     end
   end
