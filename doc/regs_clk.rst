@@ -113,7 +113,9 @@ STATUS
    * - [1]
      - LOADING
      - A register change has not yet been acknowledged by the core, a
-       write held until the end of a stage run included
+       write held until the end of a stage run included. After a reset of
+       either side it reads 1 until every register sent again has been
+       acknowledged
    * - [2]
      - FALLBACK
      - Copy of ``fallback_req_o``
@@ -494,8 +496,9 @@ edge longer when a synchronizer flop resolves late.
    * - Path
      - Latency
    * - Start
-     - ``start_i`` is taken at the end of its cycle, sent one ``clk`` edge
-       later, and cycle S begins at the 4th R edge after that send
+     - ``start_i`` is taken at the end of its cycle and sent one ``clk``
+       edge later, or once no register change waits or is in flight (see
+       *Register load*). Cycle S begins at the 4th R edge after that send
    * - Abort
      - ``abort_i`` high while busy is sent at the next ``clk`` edge at which
        the command path is free. The core ends the run at the 4th R edge

@@ -149,6 +149,7 @@ module mb_clk_regs #(
   wire                 reg_hold;
   wire                 reg_load_send;
   wire                 reg_load_last;
+  wire                 reg_loading;
 
   assign reg_write = rb_sel_i && rb_wr_i && reg_whit;
   assign reg_hold  = busy_o && !done_o;
@@ -177,8 +178,12 @@ module mb_clk_regs #(
   assign reg_load_send = (reg_dirty_q != {NREG{1'b0}}) && load_ready_i && reg_chan_up;
   // CTRL.HOLD keeps the core from committing until software clears it
   assign reg_load_last = ((reg_dirty_q & ~reg_dirty_clr) == {NREG{1'b0}}) && !reg_core_q[31];
-  assign load_valid_o  = reg_load_send;
-  assign load_data_o   = {reg_load_last, reg_load_idx, reg_load_word};
+  assign load_valid_o = reg_load_send;
+  assign load_data_o = {reg_load_last, reg_load_idx, reg_load_word};
+
+  // every register is sent again once the handshake is up after a reset
+  assign reg_loading = ((reg_dirty_q | reg_held_q) != {NREG{1'b0}}) || !load_ready_i ||
+      !reg_chan_up_q;
 
   always @(posedge clk or negedge rst_clk_n) begin
     if (!rst_clk_n) begin
@@ -227,8 +232,10 @@ module mb_clk_regs #(
 
   assign eng_take = start_i && !busy_o;
   assign eng_cancel = eng_start_pend_q && abort_i;
-  assign eng_send_start = eng_start_pend_q && !abort_i && reg_chan_up && cmd_ready_i &&
-      (reg_dirty_q == {NREG{1'b0}}) && load_ready_i;
+  // A start also waits out the cycle in which the handshake comes up, because
+  // the resend of every register is marked only at the end of that cycle.
+  assign eng_send_start = eng_start_pend_q && !abort_i && reg_chan_up && reg_chan_up_q &&
+      cmd_ready_i && (reg_dirty_q == {NREG{1'b0}}) && load_ready_i;
   assign eng_send_abort = eng_sent_q && abort_i && !eng_abort_sent_q && reg_chan_up && cmd_ready_i;
   assign eng_lost = eng_sent_q && !reg_chan_up;
   assign cmd_valid_o = eng_send_start || eng_send_abort;
@@ -387,7 +394,7 @@ module mb_clk_regs #(
       rd_data = reg_word_q[31:0];
     end else if (rb_addr_i == OFS_STATUS) begin
       rd_data[0]        = busy_o;
-      rd_data[1]        = ((reg_dirty_q | reg_held_q) != {NREG{1'b0}}) || !load_ready_i;
+      rd_data[1]        = reg_loading;
       rd_data[2]        = sts_fallback_q;
       rd_data[3]        = sts_fatal_q;
       rd_data[8+:NCLK]  = rd_passed;
