@@ -850,6 +850,19 @@ scheduler tests is because the small build has no scheduler.
        ``MB_SRC_LOGIC`` event alone, and from it on with its own failure.
        Both builds
      - Logic self-test, Runs and Results and fault events
+   * - ``lbist_post_timeout_pair``
+     - A POST with the LOGIC stage alone, ``SEG_MASK.POST`` holding
+       segment 0 cut to its first record, on 16-flop chains. A run without
+       a timeout passes and dates the cycle in which the first pair leaves.
+       ``TIMEOUT`` is then swept so that the count runs out from eight
+       cycles before that leave to eight after it, while the first pair is
+       still in its exit reset. At every point the LOGIC record,
+       ``RESULT``, ``STATUS`` and the fault collector show
+       ``MB_CODE_LB_TIMEOUT``, item 0 and one ``MB_SRC_LOGIC`` event, the
+       first pair leaves at the earlier of the count and its own end with
+       each domain reset, and domains 2 and 3 are never requested, clamped
+       or reset. Large build
+     - Logic self-test, Runs; Sequencer, Normal operation
    * - ``sup_abort_point``
      - A SUP stage of one rail with an ADC answering in 8 cycles, stopped
        by a key whose abort reaches mb_sup in every cycle from six cycles

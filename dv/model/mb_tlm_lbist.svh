@@ -8,6 +8,7 @@ localparam int LB_EXIT_SCAN_OFF = 2;  // a + 2: clocks and scan-enable off, doma
 localparam int LB_EXIT_CLAMP = 1;  // after the domain reset ends
 localparam int LB_EXIT_ISO_REQ = 2;  // after the domain reset ends
 localparam int LB_EXIT_DONE = 4;  // after the domain reset ends
+localparam int LB_TIMEOUT_LEAVE = 2;  // a timed-out run leaves in start + TIMEOUT + 2
 localparam int LB_ABORT_SLACK = 7;  // busy low by abort + R + 7
 localparam int LB_SELFCHK_CYCLES = 48;
 localparam int LB_SLICE_RELEASE = 64;  // window low to rts_busy_o low
@@ -68,6 +69,7 @@ class mb_tlm_lbist;
 
   // PREDICTION OF THE LATEST RUN
   logic [22:0] result;
+  logic [22:0] first_result;  // the result as the first pair of a POST leaves
   int          source;  // MB_SRC_* of the fault event, -1 for none
   bit          isolates;
   bit          fault_inserted;
@@ -467,6 +469,7 @@ class mb_tlm_lbist;
         end
       end
 
+      if (group == 0) first_result = result;
       first_int = 0;
     end
   endfunction
@@ -569,6 +572,37 @@ class mb_tlm_lbist;
     result = {MB_ST_FAIL, MB_UNIT_LBIST, MB_CODE_LB_TIMEOUT, 8'h00};
     source = MB_SRC_LOGIC;
     return expire;
+  endfunction
+
+  // exit_release(): the run leaving to iso_req_o low
+  function int exit_release();
+    return LB_EXIT_SCAN_OFF + dom_rst + LB_EXIT_ISO_REQ;
+  endfunction
+
+  // post_timeout(start, leave): the run timeout of a POST started in cycle
+  // start, whose first pair leaves on its own in cycle leave. The count is
+  // loaded once and runs to the exit path of the whole run, so it goes on
+  // through the release of the first pair in the large build. Running out by
+  // then fails the run, unless the pair has failed on its own by that cycle,
+  // and the second pair is never isolated. Returns the cycle the first pair
+  // leaves in, or -1 when the count outlasts that release, because the second
+  // pair's start has no date of its own.
+  function longint post_timeout(longint start, longint leave);
+    longint expire;
+    bit pair_failed;
+    if (timeout == 0 || !isolates) return leave;
+    expire = start + longint'(timeout) + LB_TIMEOUT_LEAVE;
+    pair_failed = first_result[22:20] != MB_ST_PASS;
+    if (expire > leave) begin
+      if (pair_failed || ndom <= 2) return leave;
+      if (expire > leave + exit_release()) return -1;
+    end else if (expire == leave && pair_failed) begin
+      return leave;
+    end
+    result = {MB_ST_FAIL, MB_UNIT_LBIST, MB_CODE_LB_TIMEOUT, 8'h00};
+    source = MB_SRC_LOGIC;
+    if (ndom > 2) run_doms = '{0, 1};
+    return (expire < leave) ? expire : leave;
   endfunction
 
 endclass

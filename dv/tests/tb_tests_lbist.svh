@@ -32,5 +32,6 @@ task automatic run_test_lbist(input string name, output bit found);
     `TB_TEST(lbist_exit_stop)
     `TB_TEST(lbist_fail_stop)
     `TB_TEST(lbist_fail_timeout)
+    `TB_TEST(lbist_post_timeout_pair)
   join
 endtask

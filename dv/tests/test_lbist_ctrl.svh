@@ -793,3 +793,117 @@ task automatic test_lbist_fail_timeout();
   check_eq("isolation timeout: run timeouts that kept the failure", failed, LBF_AFTER + 1);
   lbf_iso_end(dom);
 endtask
+
+// RUN TIMEOUT ACROSS THE FIRST PAIR OF A POST
+// A passing POST of one interval per pair dates the cycle in which the first
+// pair leaves. The timeout is then swept so that the count runs out from
+// LBP_BEFORE cycles before that cycle to LBP_AFTER after it, while the first
+// pair is still in its exit reset. Every point fails the LOGIC stage on the
+// timeout, and the second pair is never isolated.
+localparam int LBP_BEFORE = 8;
+localparam int LBP_AFTER = 8;
+localparam int LBP_POST_LIMIT = 5_000;
+
+// lbp_setup(): segment 0 alone in the POST mask, cut to its first record, so
+// the goldens are that record's signatures
+task automatic lbp_setup();
+  power_on_reset();
+  if (lbt == null) lbt = new(BUILD);
+  lbt.power_on_reset();
+  lbt_load(lbt_case_name("short"));
+  lbt.mask_post = 4'b0001;
+  lbt.seg_count[0] = 1;
+  for (int d = 0; d < MB_NDOM; d++) lbt.golden[d] = lbt.misr_after(0, d, 0);
+  lbt_program();
+  wr(FLT_MIN_ACT, 32'd1);
+  tlm.stg_en = 5'b01000;
+  tlm.set_parent(MB_STG_LOGIC, MB_STG_NONE);
+  seq_configure();
+endtask
+
+// lbp_post(what, timeout, start): one POST, dated by the first pair's request
+task automatic lbp_post(input string what, input int unsigned timeout, output longint start);
+  bit done;
+  lbt.timeout = timeout;
+  wr(LBT_TIMEOUT, timeout);
+  lbf_flt_fresh();
+  lbt_mon_clear();
+  lbt.run(MB_OWN_POST);
+  post_start_key();
+  wait_post_done(LBP_POST_LIMIT, done);
+  check(done, {what, ": POST did not finish"});
+  check(lbt_iso_rise[0] >= 0 && lbt_rst_fall[0] >= 0, {what, ": the first pair never left"});
+  start = lbt_iso_rise[0] - mb_tlm_pkg::LB_START_TO_ISO_REQ;
+endtask
+
+// lbp_judge(what, from): bank, faults and result, the first pair leaving in
+// cycle from, and isolation of the model's domains alone
+task automatic lbp_judge(input string what, input longint from);
+  bit isolated[MB_NDOM];
+  tlm.set_engine(MB_STG_LOGIC, lbt.result[22:20], MB_UNIT_LBIST, lbt.result[15:8],
+                 lbt.result[7:0], 100);
+  tlm.post();
+  if (lbt.source >= 0) tlm.flt_event(lbt.source, lbt.result[15:8], lbt.result[7:0]);
+  check(post_pass === (lbt.result[22:20] == MB_ST_PASS), $sformatf(
+        "%s: post_pass_o is %b", what, post_pass));
+  check_bank(what);
+  check_flt(what);
+  lbt_check_result(what);
+  lbf_check_single(what);
+
+  foreach (lbt.run_doms[i]) isolated[lbt.run_doms[i]] = 1'b1;
+  for (int d = 0; d < MB_NDOM; d++) begin
+    if (isolated[d]) begin
+      lbt_check_exit(what, d);
+    end else begin
+      check(lbt_iso_rise[d] < 0, $sformatf("%s: iso_req_o of domain %0d rose", what, d));
+      check(lbt_clamp_rise[d] < 0 && lbt_rst_pulses[d] == 0, $sformatf(
+            "%s: domain %0d clamped or reset", what, d));
+    end
+  end
+  for (int d = 0; d < 2; d++)
+    check_eq($sformatf("%s: leave to the exit reset of domain %0d", what, d),
+             32'(lbt_rst_fall[d] - from), mb_tlm_pkg::LB_EXIT_SCAN_OFF);
+endtask
+
+task automatic test_lbist_post_timeout_pair();
+  longint start;
+  longint own_leave;  // start to the first pair leaving on its own
+  longint from;
+  int leave_timeout;
+  int timed_out;
+  string what;
+
+  check(BUILD == 0, "lbist_post_timeout_pair needs the two pairs of the large build");
+  lbp_setup();
+
+  // without a timeout the stage passes and dates the first pair's leave
+  what = "POST without a timeout";
+  lbp_post(what, 0, start);
+  check_eq("model: POST of one interval per pair", lbt.result,
+           {MB_ST_PASS, MB_UNIT_LBIST, MB_CODE_NONE, 8'h00});
+  own_leave = lbt_rst_fall[0] - mb_tlm_pkg::LB_EXIT_SCAN_OFF - start;
+  leave_timeout = int'(own_leave) - mb_tlm_pkg::LB_TIMEOUT_LEAVE;
+  figure("lbist_post_timeout_pair_first_leave", own_leave);
+  figure("lbist_post_timeout_pair_leave_timeout", leave_timeout);
+  lbp_judge(what, lbt.post_timeout(start, start + own_leave));
+  lbt_check_signatures(what, lbt.run_doms);
+  for (int d = 0; d < MB_NDOM; d++)
+    check_eq($sformatf("%s: domain %0d shift cycles", what, d), lbt_shift[d], lbt.shift_cycles[d]);
+  for (int d = 2; d < MB_NDOM; d++)
+    check(lbt_iso_rise[d] > lbt_iso_fall[d-2], $sformatf(
+          "%s: domain %0d isolated before domain %0d was released", what, d, d - 2));
+
+  // The count runs out in the pair's own last cycle at offset 0.
+  timed_out = 0;
+  for (int offset = -LBP_BEFORE; offset <= LBP_AFTER; offset++) begin
+    what = $sformatf("POST with TIMEOUT %0d, %0d from the first pair's leave",
+                     leave_timeout + offset, offset);
+    lbp_post(what, leave_timeout + offset, start);
+    from = lbt.post_timeout(start, start + own_leave);
+    check(from >= 0, {what, ": the count outlasts the first pair, beyond the model"});
+    if (lbt.result[15:8] == MB_CODE_LB_TIMEOUT) timed_out++;
+    lbp_judge(what, from);
+  end
+  check_eq("timeouts that failed the LOGIC stage", timed_out, LBP_BEFORE + LBP_AFTER + 1);
+endtask
