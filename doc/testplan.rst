@@ -576,6 +576,34 @@ scheduler tests is because the small build has no scheduler.
        and clock 1 fails on it when it is checked again. A write in the
        cycle of the key or of the start is not judged. Both builds.
      - Clock monitor, Register load, Stage run and Continuous monitoring
+   * - ``clk_reset_start``
+     - Power-on resets released at each ``clk`` phase of a ``clk_ref``
+       cycle, with ``STG_EN`` = 2 written in the first transfer and the
+       POST key set up zero to two idle cycles later, so the CLK start is
+       taken while the monitor's handshake is still in reset. The stage
+       must pass against the model, every stage record once, and the clock
+       checker asserts that no register word is sent once the start has
+       been sent. Both builds.
+     - Clock monitor, Register load and Resets; Sequencer, Normal
+       operation
+   * - ``clk_warm_start``
+     - The same with a warm reset of 6 cycles and the key zero to four
+       idle cycles after the first transfer. A last warm reset reads
+       STATUS.LOADING in the first transfer, where it must be 1, and polls
+       it until it reads 0 within the time in which every register can
+       have been sent again. Both builds.
+     - Clock monitor, STATUS, Register load and Resets; Interface
+       specification, warm reset
+   * - ``clk_lone_reset_start``
+     - The handshake reset of ``clk_lone_reset`` forced at six points
+       after a new ``EXPECT1`` has been sent, so that some cut the word off
+       in the crossing, and a CLK POST keyed while it is held.
+       STATUS.BUSY and STATUS.LOADING read 1 before the release, and the
+       run must use the programmed ``EXPECT1`` (clock 1 fails its ready
+       check with ``MB_CODE_CLK_READY_TO`` as the model predicts). It
+       forces a reset inside the RTL, so it does not run on a netlist. Both
+       builds.
+     - Clock monitor, Register load and Resets
    * - ``mem_post_pass``
      - MEM stage on clean memories, with functional traffic before, during
        and after the run on one memory per group. Both builds.

@@ -3,6 +3,7 @@
 `include "test_clk_abort.svh"
 `include "test_clk_xing.svh"
 `include "test_clk_busy.svh"
+`include "test_clk_start.svh"
 
 // TEST SELECTION
 task automatic run_test_clk(input string name, output bit found);
@@ -29,5 +30,8 @@ task automatic run_test_clk(input string name, output bit found);
     `TB_TEST(clk_abort_point)
     `TB_TEST(clk_busy_write)
     `TB_TEST(clk_busy_sweep)
+    `TB_TEST(clk_reset_start)
+    `TB_TEST(clk_warm_start)
+    `TB_TEST(clk_lone_reset_start)
   join
 endtask
