@@ -557,7 +557,9 @@ Findings after release 1.2
 
 A reading of release 1.2 against the specification found the first three
 rows and the constraint gap. Looking for the same causes in every other
-unit found R12-4 and R12-5. Each functional row was first written as a
+unit found R12-4 and R12-5. R12-7 was found by reading the logic engine
+after the mend of R12-1, and R12-8 by the clock checker's assertion that
+came with the mend of R12-3. Each functional row was first written as a
 top-level test that failed on release 1.2.
 
 .. list-table::
@@ -625,3 +627,30 @@ top-level test that failed on release 1.2.
        ports and the ports of ``clk_ref`` and ``tck_i``, and ``err_n_o``
        has the delays of both clocks.
      - ``make synth`` (no port without delays)
+   * - R12-7
+     - A logic POST of the large build whose ``TIMEOUT`` runs out in the
+       commit that ends the first pair, or while that pair exits. In the
+       commit the timeout was lost, so the stage passed and the second
+       pair ran with no timeout. During the exit the count stood still,
+       so the second pair was isolated and the run failed R + 4 cycles
+       after ``start`` + ``TIMEOUT`` + 2. The stage watchdog still bounds
+       the run.
+     - Medium
+     - The commit that ends the first pair no longer counts as the end of
+       the run, and the count goes on while the first pair exits. Running
+       out there fails the run with ``MB_CODE_LB_TIMEOUT`` and keeps the
+       second pair from being isolated.
+     - ``lbist_post_timeout_pair``
+   * - R12-8
+     - A CLK stage start waits while the clock monitor's handshake is in
+       reset (power-on, warm reset, or a reset of the core alone). It was
+       sent in the cycle in which the handshake came up, before every
+       register was sent again, so the words went out during the run. After
+       a reset of the core alone the run used the reset configuration.
+       STATUS.LOADING read 0 up to that cycle.
+     - Medium
+     - A start also waits out the cycle in which the handshake comes up,
+       at the end of which every register is marked to be sent again.
+       STATUS.LOADING reads 1 from the reset until those words are
+       acknowledged.
+     - ``clk_reset_start``, ``clk_warm_start``, ``clk_lone_reset_start``
