@@ -432,11 +432,10 @@ Three changes cut the compile of the models:
   model.
 
 We ran ``.ci/run`` on a clean clone. Alone on the 8 cores it passed in
-28 minutes. The CPU times below are those of that run. The
-machine of these runs took about twice the CPU time of an earlier
-machine for the same runs, with the same commands and options. The runs
-that this tree shares with release 1.2, models aside, took 139 minutes
-of CPU here and 65 minutes there.
+16 minutes, and with two jobs (``JOBS=2``) in 65 minutes. The CPU times
+below are those of the eight-job run. An earlier run of 567 of these
+runs took 209 minutes of CPU on a slower machine, with the same commands
+and options.
 
 .. list-table::
    :header-rows: 1
@@ -447,33 +446,33 @@ of CPU here and 65 minutes there.
      - CPU
    * - Verilation and compile of the 12 models and the runtime
      - 13
-     - 3,932 s
+     - 2,502 s
    * - Verilator runs of the list
-     - 418
-     - 7,141 s
+     - 425
+     - 3,694 s
    * - Verilator unit runs
      - 15
-     - 176 s
+     - 103 s
    * - Four-state runs of the list and of the unit benches
-     - 55
-     - 245 s
+     - 61
+     - 171 s
    * - ``list``, ``lint``, ``elab`` and ``lint-tb``
      - 4
-     - 514 s
+     - 336 s
    * - ``budget``, ``formal``, ``formal-sim`` and ``mutants``
      - 61
-     - 537 s
+     - 363 s
    * - Coverage report
      - 1
-     - 17 s
+     - 13 s
    * - Sum
-     - 567
-     - 12,562 s (209 min)
+     - 580
+     - 7,182 s (120 min)
 
-The compile of the two ``tb_top`` models is the longest chain, 1,673 s and
-1,368 s of CPU with their verilation. The longest runs are ``lint-tb``
-(498 s), ``rep_cut_supply`` of the large build (446 s) and
-``lbist_post`` of the large build on 200-flop chains (320 s).
+The compile of the two ``tb_top`` models is the longest chain, 1,018 s and
+816 s of CPU with their verilation. The longest runs are ``lint-tb``
+(325 s), ``rep_cut_supply`` of the large build (222 s) and
+``lbist_post`` of the large build on 200-flop chains (166 s).
 
 Results
 ~~~~~~~
