@@ -230,9 +230,6 @@ module mb_lbist_ctrl #(
     lb_tmo_q[31:16] - {15'd0, lb_tmo_q[15:0] == 16'd0}, lb_tmo_q[15:0] - 16'd1
   };
   wire lb_stop = abort_i || ((timeout_i != 32'd0) && (lb_tmo_q == 32'd1));
-  // The count goes on while the first pair of a POST exits, and a timeout
-  // there keeps the second pair from starting.
-  wire lb_pair_tmo = lb_exit_next_q && !abort_i && (timeout_i != 32'd0) && (lb_tmo_q == 32'd1);
   wire lb_iso_fail = |(iso_err_i & lb_dom_run_q);
   reg [1:0] lb_iso_err_dom;
   always @(*) begin
@@ -354,6 +351,7 @@ module mb_lbist_ctrl #(
       pm_req_q <= 1'b0;
       lb_restore_q <= {NDOM{1'b0}};
       lb_save_q <= {NDOM{1'b0}};
+      // The count goes on while the first pair of a POST exits.
       if ((lb_in_run || lb_exit_next_q) && (lb_tmo_q != 32'd0)) begin
         lb_tmo_q <= lb_tmo_next;
       end
@@ -587,7 +585,7 @@ module mb_lbist_ctrl #(
             end
           end
           if ((iso_idle_i & lb_dom_run_q) == lb_dom_run_q) begin
-            if (lb_exit_next_q && !abort_i && !lb_pair_tmo) begin
+            if (lb_exit_next_q && !lb_stop) begin
               lb_exit_next_q <= 1'b0;
               lb_pair_q <= 1'b1;
               lb_dom_run_q <= lb_next_pair[NDOM-1:0];
@@ -625,9 +623,13 @@ module mb_lbist_ctrl #(
 
       // Abort and run timeout leave from any cycle of a run through the exit path.
       // A run that ends or finds a failure in this same cycle keeps its own result.
-      if (lb_in_run && lb_stop && (lb_res_status_q == MB_ST_PASS) && !lb_finishing &&
-          !lb_fail) begin
-        lb_state_q <= S_EXIT;
+      // A timeout while the first pair of a POST exits keeps the second pair
+      // from starting, and an abort there is taken in S_EXIT_WAIT.
+      if (lb_stop && (lb_res_status_q == MB_ST_PASS) && !lb_fail &&
+          ((lb_in_run && !lb_finishing) || (lb_exit_next_q && !abort_i))) begin
+        if (lb_in_run) begin
+          lb_state_q <= S_EXIT;
+        end
         lb_exit_next_q <= 1'b0;
         if (abort_i) begin
           lb_res_status_q <= MB_ST_ABORTED;
@@ -638,15 +640,6 @@ module mb_lbist_ctrl #(
           lb_evt_code_q[7:0] <= MB_CODE_LB_TIMEOUT;
           lb_evt_item_q[7:0] <= 8'd0;
         end
-      end
-
-      if (lb_pair_tmo) begin
-        lb_exit_next_q <= 1'b0;
-        lb_res_status_q <= MB_ST_FAIL;
-        lb_res_code_q <= MB_CODE_LB_TIMEOUT;
-        lb_evt_q[0] <= 1'b1;
-        lb_evt_code_q[7:0] <= MB_CODE_LB_TIMEOUT;
-        lb_evt_item_q[7:0] <= 8'd0;
       end
     end
   end
