@@ -78,21 +78,23 @@ task automatic test_clk_reset_start();
 endtask
 
 // WARM RESET, KEY SOON AFTER IT
+// start_warm_reset(phase, rise): rst_n low for 6 cycles from the clk falling
+// edge phase cycles after a clk_ref rising edge, rise the cycle it rises in
+task automatic start_warm_reset(input int phase, output longint unsigned rise);
+  @(posedge clk_ref);
+  clocks(phase);
+  warm_reset(6, 0);
+  rise = cycle;
+  clk_model.warm_reset();
+  clkm_clear_counts();
+endtask
+
 task automatic start_warm(input int phase, input int idle);
   string what;
   longint unsigned rise;
 
   what = $sformatf("warm phase %0d idle %0d", phase, idle);
-  start_edge(phase);
-  rst_n = 1'b0;
-  clocks(6);
-  @(negedge clk);
-  rst_n = 1'b1;
-  rise  = cycle;
-  tlm.warm_reset();
-  clk_model.warm_reset();
-  clkm_clear_counts();
-
+  start_warm_reset(phase, rise);
   start_key(rise, idle, what);
   start_post_check(what);
 endtask
@@ -106,15 +108,7 @@ task automatic start_warm_loading();
   longint unsigned limit;
 
   what = "warm reset, STATUS.LOADING";
-  start_edge(0);
-  rst_n = 1'b0;
-  clocks(6);
-  @(negedge clk);
-  rst_n = 1'b1;
-  rise  = cycle;
-  tlm.warm_reset();
-  clk_model.warm_reset();
-  clkm_clear_counts();
+  start_warm_reset(0, rise);
 
   apb.check_timing = 1'b0;
   @(posedge clk);
