@@ -191,10 +191,10 @@ The following rules apply:
 - ``TIMEOUT`` is loaded at the start and counts every cycle from the
   third cycle after ``start``, two cycles before ``iso_req_o`` rises, to
   the start of the exit path. Reaching zero fails the run with
-  ``MB_CODE_LB_TIMEOUT`` through the exit path, unless the run finds a
-  failure of its own in that cycle, which then stands alone. A run that
-  times out therefore leaves (cycle ``a`` of the exit path) in cycle
-  ``start`` + ``TIMEOUT`` + 2. In a POST of two pairs the count goes on
+  ``MB_CODE_LB_TIMEOUT`` through the exit path, unless the run ends or
+  finds a failure of its own in that cycle, which then stands alone. A
+  run that times out therefore leaves (cycle ``a`` of the exit path) in
+  cycle ``start`` + ``TIMEOUT`` + 2. In a POST of two pairs the count goes on
   while the first pair exits. Reaching zero there fails the run with
   ``MB_CODE_LB_TIMEOUT`` in the same way, the first pair's exit ends the
   run, and the second pair is not isolated. A value of zero disables it.
