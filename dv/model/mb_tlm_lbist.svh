@@ -580,11 +580,12 @@ class mb_tlm_lbist;
   endfunction
 
   // post_timeout(start, leave): the run timeout of a POST started in cycle
-  // start, whose first pair leaves on its own in cycle leave. The count is
+  // start, whose first pair leaves on its own in cycle leave. A POST of one
+  // pair is a run of its own (exit_timeout). With two pairs the count is
   // loaded once and runs to the exit path of the whole run, so it goes on
-  // through the release of the first pair in the large build. Running out by
-  // then fails the run, unless the pair has failed on its own by that cycle,
-  // and the second pair is never isolated. Returns the cycle the first pair
+  // through the first pair's last commit and release. Running out by then
+  // fails the run, unless the pair has failed on its own by that cycle, and
+  // the second pair is never isolated. Returns the cycle the first pair
   // leaves in, or -1 when the count outlasts that release, because the second
   // pair's start has no date of its own.
   function longint post_timeout(longint start, longint leave);
@@ -592,16 +593,17 @@ class mb_tlm_lbist;
     bit pair_failed;
     if (timeout == 0 || !isolates) return leave;
     expire = start + longint'(timeout) + LB_TIMEOUT_LEAVE;
+    if (ndom <= 2) return exit_timeout(expire, leave);
     pair_failed = first_result[22:20] != MB_ST_PASS;
     if (expire > leave) begin
-      if (pair_failed || ndom <= 2) return leave;
+      if (pair_failed) return leave;
       if (expire > leave + exit_release()) return -1;
     end else if (expire == leave && pair_failed) begin
       return leave;
     end
     result = {MB_ST_FAIL, MB_UNIT_LBIST, MB_CODE_LB_TIMEOUT, 8'h00};
     source = MB_SRC_LOGIC;
-    if (ndom > 2) run_doms = '{0, 1};
+    run_doms = '{0, 1};
     return (expire < leave) ? expire : leave;
   endfunction
 
